@@ -1,0 +1,194 @@
+Ozark-DPD interface specification
+=================================
+
+Ozark-DPD is one synchronous block on a single 307.2 MHz clock (``i_clk``)
+with one synchronous active-low reset (``i_rst_n``). Every sample stream moves
+two samples per clock, called a pair, and lane 0 is the earlier sample. The
+forward path of each chain is a fixed-latency pipeline without backpressure.
+Adaptation works on one chain at a time, because the observation receiver and
+the capture memory are shared.
+
+Two builds are shipped from one source. Their parameters are given in the
+package ``ozk_pkg``.
+
+======================  =========  ==========
+Parameter               Macro      Small-cell
+======================  =========  ==========
+chains                  4          2
+LUT branches            12         1
+ORx sample width        14         10
+forward latency         28 clocks  28 clocks
+======================  =========  ==========
+
+Ports
+-----
+
+The top modules are ``ozk_dpd_macro`` and ``ozk_dpd_small``. Both wrap
+``ozk_dpd``, whose parameters ``CHAINS``, ``BRANCHES`` and ``ORX_WIDTH`` select
+the build. ``c`` below is a chain index.
+
+==================  =====  ================================  ==================================================
+Port                Dir    Width                             Description
+==================  =====  ================================  ==================================================
+i_clk               in     1                                 clock, 307.2 MHz
+i_rst_n             in     1                                 synchronous reset, active low
+i_tx_valid          in     CHAINS                            pair valid, per chain
+i_tx_slot           in     CHAINS                            slot strobe, lane 0 of this pair starts a slot
+i_tx_pair           in     CHAINS x 64                       chain input pair (``pair_t``)
+o_dac_valid         out    CHAINS                            output pair valid
+o_dac_pair          out    CHAINS x 64                       output pair to the DAC transport
+i_orx_valid         in     1                                 observation pair valid
+i_orx_pair          in     4 x ORX_WIDTH                     observation pair, lane 1 I, lane 1 Q, lane 0 I, lane 0 Q
+i_orx_over          in     2                                 ADC overrange flag per lane
+o_orx_sel           out    2                                 chain routed to the observation receiver
+i_psel              in     1                                 APB4 select
+i_penable           in     1                                 APB4 enable
+i_pwrite            in     1                                 APB4 write
+i_paddr             in     16                                APB4 byte address
+i_pwdata            in     32                                APB4 write data
+i_pstrb             in     4                                 APB4 byte strobes
+i_pprot             in     3                                 APB4 protection, ignored
+o_prdata            out    32                                APB4 read data
+o_pready            out    1                                 APB4 ready
+o_pslverr           out    1                                 APB4 error
+o_irq               out    1                                 interrupt, level, active high
+==================  =====  ================================  ==================================================
+
+A ``pair_t`` is 64 bits. Bits 31 to 0 hold lane 0 and bits 63 to 32 lane 1.
+Within a lane the upper 16 bits are I and the lower 16 bits Q, both two's
+complement with full scale 1.0 at 32768 (Q1.15). Chain ``c`` occupies bits
+``64*c+63`` to ``64*c`` of ``i_tx_pair`` and ``o_dac_pair``. In the Small-cell
+build ``i_orx_pair`` is 40 bits wide and the 10-bit samples are taken as the
+upper bits of the internal 14-bit sample, so full scale is the same in both
+builds.
+
+Forward path
+------------
+
+A pair is presented on ``i_tx_pair`` with ``i_tx_valid`` every clock, valid or
+not. The same pair leaves on ``o_dac_pair`` exactly ``ACT_LATENCY`` (28) clocks
+later, with ``o_dac_valid`` equal to the ``i_tx_valid`` it entered with. The
+latency does not depend on the selection (bypass, bank 0 or bank 1), on the
+source (traffic or playback) or on swaps. ``o_dac_pair`` is zero whenever
+``o_dac_valid`` is low. An invalid input pair is replaced by zeros before it
+enters the tap line, so the memory branches see zeros for it.
+
+Actuator arithmetic
+-------------------
+
+The actuator is specified bit-exactly below. All quantities are integers.
+``>>`` is an arithmetic shift right (floor), ``sat16`` clamps to
+[-32768, 32767], and ``trunc`` rounds toward zero.
+
+Magnitude
+~~~~~~~~~
+
+Each lane's magnitude comes from a vectoring CORDIC with 13 iterations and 3
+guard bits.
+
+#. ``X = |I| << 3`` and ``Y = |Q| << 3``.
+#. For iteration ``i`` from 0 to 12: if ``Y >= 0`` then
+   ``X' = X + (Y >> i)`` and ``Y' = Y - (X >> i)``, else
+   ``X' = X - (Y >> i)`` and ``Y' = Y + (X >> i)``. Both updates use the
+   values from before the iteration.
+#. ``mag = min(65535, (X * 39797) >> 19)``.
+
+``mag`` has the LSB of a sample, so full scale is 32768.
+
+Tap line
+~~~~~~~~
+
+Samples are numbered across lanes, ``n = 2p`` for lane 0 of pair ``p`` and
+``n = 2p + 1`` for lane 1. Each chain keeps the last 16 samples of ``x`` and
+of ``mag``. Branch ``k`` has a delay ``m_k`` and a lag ``g_k`` with
+``m_k + g_k <= 15``. Its input sample is ``x(n - m_k)`` and its LUT address
+sample is ``mag(n - m_k - g_k)``. The history is zero after reset.
+
+LUT interpolation
+~~~~~~~~~~~~~~~~~
+
+Each branch has 64 complex nodes per bank. A node holds ``I`` and ``Q`` as
+signed 16-bit Q3.13 values (1.0 is 8192). Node ``i`` sits at amplitude
+``i/64`` of full scale, that is at ``mag = 512 i``.
+
+* ``idx = mag >> 9`` and ``f = mag & 511``.
+* If ``idx >= 63``: ``L = node[63]``.
+* Otherwise, per component: ``L = a + (((b - a) * f) >> 9)`` with
+  ``a = node[idx]`` and ``b = node[idx + 1]``.
+
+Branch product and sum
+~~~~~~~~~~~~~~~~~~~~~~
+
+Branch ``k`` gives ``P_I = x_I L_I - x_Q L_Q`` and
+``P_Q = x_I L_Q + x_Q L_I`` at full precision. The branch products of all
+enabled branches are summed exactly (``S``), and the DPD output is
+``y = sat16((S + 4096) >> 13)`` per component. A branch whose 64 nodes are
+zero contributes nothing, and the Small-cell build has branch 0 only.
+
+In bypass, ``y = x(n)``.
+
+Peak limiter
+~~~~~~~~~~~~
+
+The limit ``LIM`` is the chain's ``PEAK_LIMIT`` register, a magnitude with the
+LSB of a sample. ``LIM`` is sampled as the pair enters the limiter and travels
+with it. Per sample:
+
+#. ``P = y_I^2 + y_Q^2``.
+#. If ``P <= LIM^2`` the sample passes unchanged.
+#. Otherwise ``e = floor(clz32(P) / 2)`` where ``clz32`` counts leading zeros
+   of ``P`` as a 32-bit number, ``Pn = P << 2e`` and ``j = Pn >> 24``
+   (64 to 255). ``R = RSQ[j] = floor(2^20 / sqrt(j + 1))``, the reciprocal
+   square root at the top of the bin, so it never exceeds the true value.
+#. ``s = (LIM * R << e) >> 16``, at most 65535.
+#. ``z = trunc(y * s / 65536)`` per component.
+
+The guard stage follows. It uses ``LIMg``, the value the register holds when
+the pair reaches the guard. If ``z_I^2 + z_Q^2 > LIMg^2`` both components are
+clamped to ``[-Q, Q]`` with ``Q = (LIMg * 46340) >> 16``, and the chain's
+guard counter is incremented once for the pair. With the limit steady the
+guard never fires, because ``s`` is rounded down throughout. A limit lowered
+in mid-traffic makes it fire for the pairs already past the limiter input.
+
+The invariant is therefore that no output sample has a magnitude above the
+limit the register held when its pair passed the guard stage. A register
+write takes effect at the guard stage on the clock after the APB access
+completes, and at the limiter input on the same clock.
+
+Selection and swaps
+-------------------
+
+Each pair is tagged at the input stage with its selection: bypass, bank 0 or
+bank 1. All LUT reads of the pair, for both lanes and all branches, use that
+tag, and the bypass path is chosen by the same tag. No output pair therefore
+mixes two banks or a bank with bypass.
+
+A change of selection is armed by the bank manager. The frame strobe is
+``i_tx_slot`` of a valid pair in traffic, and the first pair of a repetition
+in playback. The tag changes on the first frame strobe that enters the input
+stage after the clock on which the arm was raised. That pair is the first
+with the new selection. An arm raised on the same clock as a strobe
+therefore takes effect at the following strobe.
+
+If no strobe arrives within ``STROBE_TIMEOUT`` clocks of the arm, the change
+is applied to the next pair, valid or not, and the chain's timeout counter
+is incremented. A ``STROBE_TIMEOUT`` of zero disables the timeout.
+
+Shadow writes go only to a bank that no pair in flight uses. A write is
+refused while a change is armed, while a trial runs, and for
+``ACT_LATENCY + 4`` clocks after a flip.
+
+Reset
+-----
+
+There is one clock domain, so one reset covers the whole block. While
+``i_rst_n`` is low ``o_pready`` is low, every ``o_dac_valid`` is low, and the
+chain and ORx inputs are ignored. After reset every chain is in bypass with
+both banks empty, REF is marked empty, per-chain alignment is unknown, the
+sequencer is idle and the error log is empty. Control state is reset. LUT,
+RAM and datapath contents are not, and nothing reads them before they are
+written. The tap line history is reset to zero, so the first output pairs
+after reset are exact.
+
+The first APB access after reset may start on the first clock on which
+``i_rst_n`` is high.
