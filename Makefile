@@ -7,9 +7,15 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
 VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
 
 RTL_MACRO_F := rtl/ozk_dpd_macro.f
 RTL_SMALL_F := rtl/ozk_dpd_small.f
+
+# shipped builds, each with top ozk_dpd_<build> and file list rtl/ozk_dpd_<build>.f
+SHIPPED := macro small
+INFRA := $(BUILD)/infra
 
 # simulation builds: optimized, assertions on, no -march=native
 VERILATOR_SIM_FLAGS := --binary --timing --assert -O3 --x-assign unique --x-initial unique \
@@ -19,12 +25,88 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -O3 --x-assign unique --x-init
 TESTS :=
 include $(sort $(wildcard dv/mk/*.mk))
 
-.PHONY: all lint test elab synth pnr mutants model clean
+.PHONY: all lint test elab synth pnr flow-setup mutants model clean \
+  $(SHIPPED:%=lint-%) $(SHIPPED:%=elab-%)
 
 all: lint test elab
 
 test:
 	@$(PYTHON) scripts/run_tests.py --make "$(MAKE)" $(TESTS)
+
+# lint
+LINT_VERILATOR_FLAGS := --lint-only -Wall
+LINT_SLANG_FLAGS := -q -Wextra -Werror
+
+lint: $(SHIPPED:%=lint-%)
+
+$(SHIPPED:%=lint-%): lint-%:
+	@test -f rtl/ozk_dpd_$*.f || { echo "lint $*: file list rtl/ozk_dpd_$*.f is missing"; exit 1; }
+	@mkdir -p $(INFRA)/lint
+	@set -o pipefail; status=0; \
+	$(VERILATOR) $(LINT_VERILATOR_FLAGS) --top-module ozk_dpd_$* rtl/lint.vlt -f rtl/ozk_dpd_$*.f \
+	  2>&1 | sed '/^- V/d' | tee $(INFRA)/lint/$*_verilator.log || status=1; \
+	$(SLANG) $(LINT_SLANG_FLAGS) --top ozk_dpd_$* -f rtl/ozk_dpd_$*.f \
+	  2>&1 | tee $(INFRA)/lint/$*_slang.log || status=1; \
+	if [ $$status = 0 ]; then echo "lint $*: clean under verilator -Wall and slang -Wextra"; \
+	else echo "lint $*: failed, logs in $(INFRA)/lint"; fi; \
+	exit $$status
+
+# elaboration
+# read_slang drives every undriven bit from an x buffer, which check cannot see.
+# Those buffers get $anyseq drivers, unused ones go in opt_clean, and the last
+# select fails on any that is left.
+FLOW_HOME ?= /opt/orfs/flow
+RAM_LIBS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_*.lib))
+elab_script = read_liberty -lib $(RAM_LIBS); \
+  read_slang -D SYNTHESIS --top $(1) -f $(2); \
+  hierarchy -check -top $(1); \
+  proc; \
+  check -assert -nolatches -noinit; \
+  select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; \
+  setundef -anyseq t:$$buf; \
+  opt_clean; \
+  select -list t:$$anyseq %co2 w:* %i; \
+  select -assert-none t:$$anyseq
+
+elab: $(SHIPPED:%=elab-%)
+
+$(SHIPPED:%=elab-%): elab-%:
+	@test -f rtl/ozk_dpd_$*.f || { echo "elab $*: file list rtl/ozk_dpd_$*.f is missing"; exit 1; }
+	@test -n "$(RAM_LIBS)" || { echo "elab $*: no fakeram7 Liberty files under $(FLOW_HOME)"; exit 1; }
+	@mkdir -p $(INFRA)/elab
+	@$(YOSYS) -q -l $(INFRA)/elab/$*.log -p '$(call elab_script,ozk_dpd_$*,rtl/ozk_dpd_$*.f)' \
+	  || { grep -E '^(Warning|ERROR)|^ozk_dpd_$*/[^$$]' $(INFRA)/elab/$*.log | head -40; \
+	       echo "elab $*: failed, log $(INFRA)/elab/$*.log"; exit 1; }
+	@echo "elab $*: no latch, loop, initial value, undriven or multiply driven net"
+
+# synthesis and layout in the stock flow, outside the repository
+SYNTH_DESIGN ?= actuator
+FLOW_WORK ?= /tmp/ozk_flow
+SYNTH_CONFIG := syn/$(SYNTH_DESIGN)/config.mk
+FLOW_DIR := $(abspath $(FLOW_WORK))/$(SYNTH_DESIGN)
+FLOW_MAKE := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL OZK_ROOT=$(CURDIR) \
+  $(MAKE) -C $(FLOW_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(SYNTH_CONFIG)) \
+  WORK_HOME=$(FLOW_DIR) NUM_CORES=$(JOBS)
+
+flow-setup:
+	@test -f $(SYNTH_CONFIG) || { echo "flow: $(SYNTH_CONFIG) is missing"; exit 1; }
+	@test -f $(FLOW_HOME)/Makefile || { echo "flow: no flow scripts in $(FLOW_HOME)"; exit 1; }
+	@case "$(FLOW_DIR)/" in "$(CURDIR)/"*) echo "flow: FLOW_WORK must be outside the repository"; exit 1;; esac
+	@mkdir -p $(FLOW_DIR)
+
+synth: flow-setup
+	@$(FLOW_MAKE) clean_synth synth-report > $(FLOW_DIR)/synth.log 2>&1 \
+	  || { echo "synth $(SYNTH_DESIGN): flow failed, log $(FLOW_DIR)/synth.log"; exit 1; }
+	@$(PYTHON) scripts/flow_report.py --stage synth $(FLOW_DIR)
+
+pnr: flow-setup
+	@$(FLOW_MAKE) clean_all finish > $(FLOW_DIR)/pnr.log 2>&1 \
+	  || { echo "pnr $(SYNTH_DESIGN): flow failed, log $(FLOW_DIR)/pnr.log"; exit 1; }
+	@$(PYTHON) scripts/flow_report.py --stage finish $(FLOW_DIR)
+
+# mutants of joined units, each applied to a copy of the repository
+mutants:
+	@$(PYTHON) scripts/mutants.py run --build $(INFRA)/mutants --make "$(MAKE)" --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

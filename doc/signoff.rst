@@ -1,0 +1,254 @@
+Sign-off
+========
+
+The design is checked by six make targets. Four of them run in CI on every
+change: ``lint``, ``test``, ``elab`` and ``mutants``. The targets ``synth`` and
+``pnr`` run the OpenROAD flow and are started by hand.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Tools
+     - Fails on
+     - In CI
+   * - ``make lint``
+     - Verilator ``--lint-only -Wall``, slang ``-Wextra -Werror``
+     - any warning or error in either shipped build
+     - yes
+   * - ``make test``
+     - Verilator testbenches, Python reference model
+     - any test that fails and is not a listed known failure
+     - yes
+   * - ``make elab``
+     - Yosys with ``read_slang``
+     - a latch, combinational loop, initial value, undriven or multiply
+       driven net
+     - yes
+   * - ``make mutants``
+     - ``scripts/mutants.py``
+     - a surviving mutant without a waiver, or a mutant that cannot be judged
+     - yes
+   * - ``make synth``
+     - OpenROAD flow scripts, ASAP7
+     - a missing report section or negative setup slack at the slow corner
+     - no
+   * - ``make pnr``
+     - OpenROAD flow scripts, ASAP7
+     - negative setup or hold slack, or a router DRC violation
+     - no
+
+Both shipped builds are checked by ``lint`` and ``elab``. Each build has its
+top module ``ozk_dpd_<build>`` and its file list ``rtl/ozk_dpd_<build>.f``, so a
+source file joins the checks when it is added to a file list. A missing file
+list fails the target. Logs are written to ``build/infra/``.
+
+Lint
+----
+
+Verilator reads ``rtl/lint.vlt`` ahead of the file list. Every waiver is a
+``lint_off`` line in that file with its reason in a comment above it, and no
+waiver is placed in the RTL or on the command line. slang has no waiver file
+in this flow, so a slang warning must be fixed in the source.
+
+.. list-table:: Waivers
+   :header-rows: 1
+
+   * - Rule
+     - Scope
+     - Reason
+   * - ``UNUSEDPARAM``
+     - ``rtl/ozk_pkg.sv``
+     - The package holds the constants of both builds, the register map and
+       the testbench, so each build leaves some of them unused.
+
+Elaboration
+-----------
+
+Yosys reads the whole build with ``read_slang`` and ``SYNTHESIS`` defined, so
+the assertions are left out and RAMs above 4,096 bits map to the ASAP7
+fakeram macros. The macros are read as black boxes from the platform Liberty
+files under ``$FLOW_HOME/platforms/asap7/lib/NLDM``. After ``hierarchy`` and
+``proc`` the following checks run:
+
+- ``check -assert -nolatches -noinit`` fails on a combinational loop, a net with
+  conflicting drivers, a used net without a driver, a latch cell or a wire
+  with an initial value.
+- ``select -assert-none`` on the latch cell types ``$dlatch``, ``$adlatch``,
+  ``$dlatchsr`` and ``$sr``.
+- An undriven check of its own. ``read_slang`` drives every bit that the RTL
+  leaves undriven from a buffer of x, which ``check`` accepts as a driver.
+  These buffers are given ``$anyseq`` drivers, ``opt_clean`` removes the ones
+  whose nets are never read (function arguments and locals), and any
+  ``$anyseq`` cell that is left fails the target. The log lists the affected
+  nets.
+
+The design is flattened by ``read_slang`` and not synthesized. With the
+flip-flop LUT arrays the Macro build takes about 25 seconds, most of it in
+``check`` and ``opt_clean``, and the Small-cell build about 3 seconds.
+
+Mutants
+-------
+
+A mutant is a deliberate one-line fault in the RTL, applied to a copy of the
+repository and never to the design itself. The 30 rows are shared across the
+units as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Rows
+   * - actuator
+     - 6
+   * - bank_mgr, regs, ilc, correlator, solver
+     - 3 each
+   * - observation (with the capture memory)
+     - 4
+   * - lut_gen, seq
+     - 2 each
+   * - bin_fit
+     - 1
+
+``dv/mutants/units.txt`` gives each unit its share, its RTL files and the
+test targets run against its mutants. ``dv/mutants/mutants.tsv`` holds every
+row with its old and new line, operator, class, test target, status and an
+optional waiver. ``dv/mutants/joined.txt`` lists the units whose rows run in
+CI. A unit joins when its own tests first pass.
+
+Rows are drawn once for each unit:
+
+.. code-block:: sh
+
+   python3 scripts/mutants.py draw --unit bank_mgr --count 3
+
+The candidate lines are the live RTL lines of the unit that are not blank,
+comments, declarations, generate headers, reset conditions, assertions or
+code under a ``SYNTHESIS`` conditional. Each candidate is classed as control
+(conditions, comparisons, and assignments to states, valids, enables,
+strobes, counters, pointers and similar) or datapath. Half of the rows of a
+draw come from each class, and an odd row goes to the class the table holds
+fewer of. ``shuf`` picks the lines and then one operator for each line, with
+a random source derived from the unit name and its number of rows, so a draw
+can be repeated. A later draw only adds rows, and a row is removed only when
+it no longer builds or its line is gone.
+
+.. list-table:: Operators
+   :header-rows: 1
+
+   * - Operator
+     - Fault
+   * - ``swap_eq``
+     - ``==`` and ``!=`` exchanged
+   * - ``swap_lt``
+     - ``<`` and ``<=``, or ``>`` and ``>=``, exchanged
+   * - ``swap_add``
+     - binary ``+`` and ``-`` exchanged
+   * - ``swap_and``
+     - ``&`` and ``|``, or ``&&`` and ``||``, exchanged
+   * - ``invert_cond``
+     - the condition of an ``if`` inverted
+   * - ``swap_mux``
+     - the arms of a ``?:`` exchanged
+   * - ``const_plus_one``
+     - a constant replaced by the constant plus one
+   * - ``drop_term``
+     - the right operand of a binary operator dropped
+   * - ``stick_reset``
+     - a register assignment replaced by the register's reset value
+   * - ``drop_not``
+     - a ``!`` or ``~`` removed
+
+``make mutants`` first runs each test target once without a mutant in a
+copy of the repository. It must pass, and five times its run time (at least
+120 seconds) becomes the time limit of its mutants. Each mutant is then
+applied to a fresh copy and its test target is run there. The result is
+written back to the status column.
+
+.. list-table:: Status
+   :header-rows: 1
+
+   * - Status
+     - Meaning
+     - Target result
+   * - ``killed``
+     - the test failed, including a testbench cycle watchdog
+     - pass
+   * - ``survived``
+     - the test passed
+     - fail, unless the row has a waiver
+   * - ``no-build``
+     - the mutated build does not compile
+     - fail, the row must be replaced
+   * - ``time-out``
+     - the test ran past its time limit
+     - fail
+   * - ``gone``
+     - the old line is no longer in the file
+     - fail, the row must be replaced
+
+A build error or a time-out never counts as a kill. A survivor gets a new
+test, or is shown equivalent with eqy and then waived. At most two rows
+carry a waiver, and each waiver is its written reason. With no unit joined,
+the target reports that and passes.
+
+Synthesis and layout
+--------------------
+
+``make synth`` runs the stock flow on the design named by ``SYNTH_DESIGN``
+(``actuator`` by default), using ``syn/<design>/config.mk`` and its
+constraint file. The flow runs in ``$FLOW_WORK/<design>``, which defaults to
+``/tmp/ozk_flow/<design>`` and must lie outside the repository. The variable
+``OZK_ROOT`` is passed to the flow as the repository root, for use in
+``config.mk``. Synthesis is followed by the flow's post-synthesis timing
+report, and ``scripts/flow_report.py`` reads the cell count from
+``synth_stat.txt`` and the worst setup slack from ``1_Post_synthesis.rpt``.
+The critical path must be timed at the slow corner (``WC``). The target
+fails if a report or section is missing or the slack is negative.
+
+``make pnr`` runs the flow to the end for the same design and fails on
+negative setup or hold slack or any violation in the router DRC report.
+Both targets start from a clean flow folder.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the Debian packages that the build uses (make, g++,
+perl, coreutils, git) and the pinned Python packages scipy 1.16.3, py3gpp
+0.6.0 and importlib-resources 7.1.0. It checks that Verilator, slang, Yosys
+and the other tools are on the path, then runs ``make lint``, ``make test``,
+``make elab`` and ``make mutants`` in turn, printing the run time of each. It
+ends with the test runner's ``N passed, N failed`` line and exits non-zero if
+any target failed.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Build or design
+     - Result
+     - Run time on 8 cores
+   * - ``make lint``
+     - Macro
+     - clean
+     - 3.5 s
+   * - ``make lint``
+     - Small-cell
+     - one Verilator ``VARHIDDEN`` warning in ``rtl/ozk_lut_branch.sv``
+     - 2.0 s
+   * - ``make elab``
+     - Macro
+     - clean
+     - 25.6 s
+   * - ``make elab``
+     - Small-cell
+     - clean
+     - 3.3 s
+
+The run times were taken on a loaded machine. No mutant rows have been drawn
+and no unit has joined the mutant run. ``make synth`` and ``make pnr`` have
+not been run on a project design, and coverage and formal proofs are not yet
+part of CI.

@@ -1,0 +1,93 @@
+#!/usr/bin/env python3
+"""Reads the stock flow's reports for one design and checks cell count and slack."""
+import argparse
+import glob
+import os
+import re
+import sys
+
+
+def fail(message):
+    print(f"flow report: {message}")
+    sys.exit(1)
+
+
+def only_file(work, pattern):
+    found = sorted(glob.glob(os.path.join(work, pattern)))
+    if len(found) != 1:
+        fail(f"expected one {pattern} under {work}, found {len(found)}")
+    return found[0]
+
+
+def sections(path):
+    text = open(path).read()
+    parts = re.split(r"^=+\n(.*)\n-+\n", text, flags=re.M)
+    return {parts[i].strip(): parts[i + 1] for i in range(1, len(parts) - 1, 2)}
+
+
+def section(table, path, title):
+    for name, body in table.items():
+        if name.endswith(title):
+            return body
+    fail(f"section '{title}' missing from {path}")
+
+
+def number(pattern, text, what):
+    match = re.search(pattern, text, flags=re.M)
+    if not match:
+        fail(f"no {what} found")
+    return float(match.group(1))
+
+
+def cell_count(path):
+    text = open(path).read()
+    if "=== design hierarchy ===" in text:
+        text = text.split("=== design hierarchy ===", 1)[1]
+    counts = re.findall(r"^\s+(\d+)\s+[\d.]+\s+cells$", text, flags=re.M)
+    if not counts:
+        fail(f"no cell count in {path}")
+    return int(counts[0])
+
+
+def path_slack(table, path, title, corner):
+    body = section(table, path, title)
+    found = re.search(r"^Corner: (\S+)", body, flags=re.M)
+    if not found or (corner and found.group(1) != corner):
+        fail(f"'{title}' in {path} is not timed at corner {corner}")
+    return number(r"^\s*(-?\d+\.\d+)\s+slack \((?:MET|VIOLATED)\)", body, f"slack in '{title}'")
+
+
+parser = argparse.ArgumentParser()
+parser.add_argument("--stage", choices=["synth", "finish"], required=True)
+parser.add_argument("--slow-corner", default="WC")
+parser.add_argument("work")
+args = parser.parse_args()
+
+stat = only_file(args.work, "reports/*/*/*/synth_stat.txt")
+cells = cell_count(stat)
+
+if args.stage == "synth":
+    report = only_file(args.work, "reports/*/*/*/1_Post_synthesis.rpt")
+    table = sections(report)
+    worst = number(r"worst slack max (-?\d+\.\d+)", section(table, report, "report_worst_slack"),
+                   "worst setup slack")
+    setup = path_slack(table, report, "report_checks -path_delay max", args.slow_corner)
+    print(f"synth: {cells} cells, worst setup slack {worst:.1f} ps "
+          f"(critical path {setup:.1f} ps at {args.slow_corner})")
+    sys.exit(1 if worst < 0 or setup < 0 else 0)
+
+report = only_file(args.work, "reports/*/*/*/6_finish.rpt")
+table = sections(report)
+worst = number(r"worst slack max (-?\d+\.\d+)", section(table, report, "report_worst_slack"),
+               "worst setup slack")
+setup = path_slack(table, report, "report_checks -path_delay max", args.slow_corner)
+
+# the worst hold path may sit at either corner
+hold = path_slack(table, report, "report_checks -path_delay min", None)
+hold_count = number(r"hold violation count (\d+)", section(table, report, "hold_violation_count"),
+                    "hold violation count")
+drc = only_file(args.work, "reports/*/*/*/5_route_drc.rpt")
+violations = len(re.findall(r"^violation type", open(drc).read(), flags=re.M))
+print(f"finish: {cells} cells after synthesis, worst setup slack {worst:.1f} ps, "
+      f"worst hold slack {hold:.1f} ps, {violations} router DRC violations")
+sys.exit(1 if min(worst, setup, hold) < 0 or hold_count or violations else 0)
