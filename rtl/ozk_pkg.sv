@@ -101,6 +101,12 @@ package ozk_pkg;
   localparam int ACT_LATENCY = 28;
   localparam int ACT_LATENCY_LIMIT = 32;
 
+  // actuator leaves shared with other units
+  localparam int CORDIC_LATENCY = 8;
+  localparam int LIMITER_LATENCY = 8;
+  localparam int TAP_SAMPLES = MAX_TAP + 2;
+  localparam int PRODUCT_W = 2 * SAMPLE_W + 1;
+
   // shadow LUT write, one entry per clock into the named bank
   typedef struct packed {
     logic valid;
@@ -219,6 +225,18 @@ package ozk_pkg;
     logic [MAG_W-1:0] pa_max;
   } ilc_cfg_t;
 
+  // ILC engine passes and reported norms
+  typedef enum logic [1:0] {
+    PASS_INIT   = 2'd0,
+    PASS_UPDATE = 2'd1,
+    PASS_NMSE   = 2'd2,
+    PASS_TRACK  = 2'd3
+  } ilc_pass_e;
+  localparam int ILC_ITER_W = 4;
+  localparam int ILC_HALVING_W = 2;
+  localparam int NORM_W = 46;
+  localparam int NORM_FRAC_BITS = 30;
+
   localparam int ALIGN_DELAY_W = 10;
   localparam int ALIGN_FRAC_W = 16;
   localparam int ALIGN_GAIN_W = 24;
@@ -247,6 +265,27 @@ package ozk_pkg;
     fp32_t mu;
   } solver_cfg_t;
 
+  // solver Gram store, complex FP32 words in packed upper-triangle order
+  typedef struct packed {
+    fp32_t re;
+    fp32_t im;
+  } cfp32_t;
+  localparam int GRAM_TRIANGLE = COEFFS * (COEFFS + 1) / 2;
+  localparam int GRAM_DEPTH = GRAM_TRIANGLE + COEFFS;
+  localparam int GRAM_ADDR_W = 10;
+  localparam int COL_SHIFT_W = 6;
+  typedef logic signed [COL_SHIFT_W-1:0] col_shift_t;
+
+  // correlator: 10 tile passes of H^H H, then the H^H r pass
+  localparam int CORR_GRAM_PASSES = 10;
+  localparam int CORR_PASSES = CORR_GRAM_PASSES + 1;
+  localparam int CORR_PASS_W = 4;
+  localparam int CORR_SAT_COUNT_W = 16;
+  typedef enum logic {
+    SOLVE_IDENTIFY = 1'b0,
+    SOLVE_TRACK    = 1'b1
+  } solve_mode_e;
+
   // bank manager
   typedef enum logic [1:0] {
     BANK_EMPTY     = 2'd0,
@@ -266,6 +305,19 @@ package ozk_pkg;
     TRIAL_RUNNING = 2'd2,
     TRIAL_ROLLING = 2'd3
   } trial_e;
+
+  // bank manager requests, answered one clock later
+  typedef enum logic [3:0] {
+    BANK_OP_NONE     = 4'd0,
+    BANK_OP_CLAIM    = 4'd1,
+    BANK_OP_ADOPT    = 4'd2,
+    BANK_OP_BUILT    = 4'd3,
+    BANK_OP_TRIAL    = 4'd4,
+    BANK_OP_COMMIT   = 4'd5,
+    BANK_OP_ROLLBACK = 4'd6,
+    BANK_OP_ABORT    = 4'd7,
+    BANK_OP_RELEASE  = 4'd8
+  } bank_op_e;
 
   // jobs
   typedef enum logic [2:0] {
@@ -319,6 +371,68 @@ package ozk_pkg;
     ERR_NO_ALIGNMENT  = 5'd17
   } err_e;
 
+  // per-chain bank manager status
+  typedef struct packed {
+    sel_e live;
+    bank_state_e [1:0] state;
+    owner_e [1:0] owner;
+    trial_e trial;
+    logic [1:0] theta_valid;
+    logic shadow;
+    logic shadow_open;
+    logic change_armed;
+    logic hold_valid;
+    logic hold_enable;
+    logic dpd_enabled;
+    logic config_open;
+    logic enable_refused;
+    err_e store_err;
+  } bank_status_t;
+
+  // sequencer and register block
+  typedef struct packed {
+    logic valid;
+    err_e code;
+    logic [CHAIN_W-1:0] chain;
+    phase_e phase;
+  } log_entry_t;
+
+  typedef struct packed {
+    logic valid;
+    job_e job;
+    logic [CHAIN_W-1:0] chain;
+    logic use_ref;
+  } job_cmd_t;
+
+  typedef struct packed {
+    logic busy;
+    job_e job;
+    logic [CHAIN_W-1:0] chain;
+    phase_e phase;
+    err_e result;
+    logic [3:0] iteration;
+    logic [31:0] clocks;
+  } job_status_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [CHAIN_W-1:0] chain;
+    logic candidate;
+    fp32_t error_norm;
+    fp32_t reference_norm;
+  } nmse_update_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [CHAIN_W-1:0] chain;
+    align_t value;
+  } align_update_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [CHAIN_W-1:0] chain;
+  } orx_steer_t;
+
   // repetition reject reasons
   typedef enum logic [1:0] {
     REJECT_OVERRANGE = 2'd0,
@@ -326,6 +440,11 @@ package ozk_pkg;
     REJECT_BLANKING  = 2'd2,
     REJECT_SLIP      = 2'd3
   } reject_e;
+  localparam int REJECT_REASONS = 4;
+  localparam int REJECT_COUNT_W = 8;
+
+  // clocks from the last pair of a repetition to its accept or reject decision
+  localparam int CAP_DECIDE_DELAY = 12;
 
   // interrupt status bits
   localparam int IRQ_JOB_DONE = 0;

@@ -1,0 +1,112 @@
+#!/usr/bin/env python3
+"""Writes the solver test cases: Gram store, settings and NumPy expected results."""
+import argparse
+import json
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import solver_ref as ref  # noqa: E402
+from solver_ref import fp  # noqa: E402
+
+F32 = np.float32
+DEFAULT = (F32(1.0e-6), F32(1.0e6), F32(64.0), F32(0.5))
+
+
+def hermitian_indefinite(rng):
+    m = rng.standard_normal((ref.N, ref.N)) + 1j * rng.standard_normal((ref.N, ref.N))
+    a = m.conj().T @ m / ref.N
+    a[3, 3] = -0.5
+    b = rng.standard_normal(ref.N) + 1j * rng.standard_normal(ref.N)
+    return a, b
+
+
+def build_cases(rng):
+    cases = []
+
+    def add(name, a, b, shifts, cfg=DEFAULT, mode=0, kind="check", h=None, target=None):
+        cases.append(dict(name=name, store=ref.pack(a, b), shifts=[int(s) for s in shifts],
+                          cfg=cfg, mode=mode, kind=kind, h=h, target=target))
+
+    a, b, shifts, h, target = ref.gram(rng)
+    add("random", a, b, shifts, h=h, target=target)
+    add("random_track", a, b, shifts, mode=1, h=h, target=target)
+    a, b, shifts, h, target = ref.gram(rng, rms=0.7)
+    add("random_hot", a, b, shifts, cfg=(F32(1.0e-3), DEFAULT[1], DEFAULT[2], DEFAULT[3]),
+        h=h, target=target)
+    a, b, shifts, h, target = ref.gram(rng, narrowband=True)
+    add("narrowband", a, b, shifts, cfg=(DEFAULT[0], F32(1.0e12), DEFAULT[2], DEFAULT[3]),
+        kind="report", h=h, target=target)
+    add("narrowband_limit", a, b, shifts, cfg=(DEFAULT[0], F32(1.0e5), DEFAULT[2], DEFAULT[3]),
+        kind="report", h=h, target=target)
+    a, b, shifts, h, target = ref.gram(rng, rms=0.03)
+    add("low_drive", a, b, shifts, kind="report", h=h, target=target)
+    a, b, shifts, h, target = ref.gram(rng)
+    add("norm_limit", a, b, shifts, cfg=(DEFAULT[0], DEFAULT[1], F32(1.0e-3), DEFAULT[3]))
+    a, b = hermitian_indefinite(rng)
+    add("indefinite", a, b, [0] * ref.N, cfg=(F32(0.0), DEFAULT[1], DEFAULT[2], DEFAULT[3]))
+    a, b, shifts, h, target = ref.gram(rng)
+    a[:, 7] = 0
+    a[7, :] = 0
+    add("zero_column", a, b, shifts, cfg=(F32(0.0), DEFAULT[1], DEFAULT[2], DEFAULT[3]))
+    a, b, shifts, h, target = ref.gram(rng)
+    a[:, 9] = a[:, 8]
+    a[9, :] = a[8, :]
+    b[9] = b[8]
+    add("duplicate_loaded", a, b, shifts, cfg=(F32(1.0e-4), F32(1.0e9), DEFAULT[2], DEFAULT[3]),
+        kind="loaded")
+    return cases
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=5)
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+    os.makedirs(args.out, exist_ok=True)
+    cases = build_cases(rng)
+    summary = []
+    for number, case in enumerate(cases):
+        theta_live = [fp.complex_f32(F32(rng.normal(0, 0.3)), F32(rng.normal(0, 0.3)))
+                      for _ in range(ref.N)]
+        err, cond, norm, theta = ref.solve(case["store"], case["cfg"], case["shifts"],
+                                           case["mode"], theta_live)
+        loading, cond_limit, norm_limit, mu = case["cfg"]
+        words = [(case["mode"] << 32) | err,
+                 (fp.bits(loading) << 32) | fp.bits(cond_limit),
+                 (fp.bits(norm_limit) << 32) | fp.bits(mu),
+                 (fp.bits(cond) << 32) | fp.bits(norm)]
+        words += [shift & (2 ** 64 - 1) for shift in case["shifts"]]
+        words += [fp.cbits(value) for value in case["store"]]
+        words += [fp.cbits(value) for value in theta_live]
+        words += [fp.cbits(value) for value in (theta if theta is not None else [ref.ZERO] * ref.N)]
+        with open(os.path.join(args.out, f"case_{number:02d}.hex"), "w") as handle:
+            handle.write("\n".join(f"{word:016x}" for word in words) + "\n")
+        entry = dict(name=case["name"], kind=case["kind"], err=err, mode=case["mode"],
+                     cond=float(cond), norm=float(norm))
+        try:
+            x64, true_cond = ref.reference(case["store"], loading, case["shifts"])
+        except np.linalg.LinAlgError:
+            x64, true_cond = None, float("inf")
+        entry["true_cond"] = float(true_cond)
+        if err == ref.ERR_NONE:
+            if case["mode"] == 1:
+                x64 = np.array([complex(v) for v in theta_live]) + float(mu) * x64
+            entry["reference"] = [[float(v.real), float(v.imag)] for v in x64]
+            if case["h"] is not None and case["mode"] == 0:
+                lstsq = np.linalg.lstsq(case["h"], case["target"], rcond=None)[0]
+                entry["lstsq"] = [[float(v.real), float(v.imag)] for v in lstsq]
+        summary.append(entry)
+        print(f"case {number:2d} {case['name']:18s} expected err {err:2d} cond estimate "
+              f"{float(cond):.3e} true {entry.get('true_cond', 0.0):.3e} norm {float(norm):.3e}")
+    with open(os.path.join(args.out, "cases.json"), "w") as handle:
+        json.dump(summary, handle)
+    with open(os.path.join(args.out, "cases.vh"), "w") as handle:
+        handle.write(f"`define CASES {len(cases)}\n")
+
+
+if __name__ == "__main__":
+    main()

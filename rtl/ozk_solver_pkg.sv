@@ -1,0 +1,91 @@
+package ozk_solver_pkg;
+
+  import ozk_pkg::*;
+  import ozk_fp_pkg::*;
+
+  localparam logic [GRAM_ADDR_W-1:0] GRAM_RHS_BASE = GRAM_ADDR_W'(GRAM_TRIANGLE);
+  localparam cfp32_t COMPLEX_ZERO = '{re: FP_ZERO, im: FP_ZERO};
+  localparam cfp32_t COMPLEX_ONE = '{re: FP_ONE, im: FP_ZERO};
+
+  // what a multiply-accumulate result is for
+  typedef enum logic [3:0] {
+    TAG_NONE,
+    TAG_TRACE,
+    TAG_LOADING,
+    TAG_ROW,
+    TAG_SCALE,
+    TAG_COND_PARTIAL,
+    TAG_COND,
+    TAG_FORWARD_V,
+    TAG_FORWARD_Y,
+    TAG_BACK_V,
+    TAG_BACK_X,
+    TAG_TRACK,
+    TAG_NORM
+  } solver_tag_e;
+
+  typedef enum logic [1:0] {
+    B_ONE,
+    B_RAM,
+    B_HELD,
+    B_VALUE
+  } b_source_e;
+
+  // one issue slot, operands resolved the clock after the RAM read
+  typedef struct packed {
+    logic valid;
+    logic read;
+    logic hold_b;
+    b_source_e b_source;
+    logic first;
+    logic last;
+    logic conj_a;
+    logic conj_b;
+    logic negate;
+    logic [COEFF_W-1:0] index;
+    solver_tag_e tag;
+    cfp32_t a_value;
+    cfp32_t b_value;
+    cfp32_t c;
+  } solver_slot_t;
+
+  localparam solver_slot_t IDLE_SLOT = '{
+      valid: 1'b0,
+      read: 1'b0,
+      hold_b: 1'b0,
+      b_source: B_ONE,
+      first: 1'b1,
+      last: 1'b0,
+      conj_a: 1'b0,
+      conj_b: 1'b0,
+      negate: 1'b0,
+      index: '0,
+      tag: TAG_NONE,
+      a_value: COMPLEX_ZERO,
+      b_value: COMPLEX_ZERO,
+      c: COMPLEX_ZERO
+  };
+
+  // column offsets of the packed triangle, a constant table
+  typedef logic [COEFFS-1:0][GRAM_ADDR_W-1:0] column_table_t;
+
+  function automatic column_table_t column_offsets();
+    column_table_t table_value;
+    for (int column = 0; column < COEFFS; column++) begin
+      table_value[column] = GRAM_ADDR_W'(column * (column + 1) / 2);
+    end
+    return table_value;
+  endfunction
+
+  localparam column_table_t COLUMN_OFFSET = column_offsets();
+
+  function automatic logic [GRAM_ADDR_W-1:0] gram_element(logic [COEFF_W-1:0] row,
+                                                          logic [COEFF_W-1:0] column);
+    return GRAM_ADDR_W'(row) + COLUMN_OFFSET[column];
+  endfunction
+
+  function automatic cfp32_t real_value(fp32_t value);
+    return '{re: value, im: FP_ZERO};
+  endfunction
+
+endpackage
