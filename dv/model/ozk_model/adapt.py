@@ -1,0 +1,276 @@
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import gmp
+
+
+FARROW_TAPS = np.arange(-2, 4)
+FARROW_DEGREE = 3
+FARROW_BAND = 0.17
+
+
+def lagrange_farrow(order=3):
+    """Tap offsets and Farrow matrix of an odd-order Lagrange interpolator."""
+    if order % 2 == 0:
+        raise ValueError("order must be odd")
+    half = (order + 1) // 2
+    taps = np.arange(-half + 1, half + 1)
+    matrix = np.zeros((len(taps), order + 1))
+    for j, tap in enumerate(taps):
+        poly = np.poly1d([1.0])
+        for other in taps:
+            if other != tap:
+                poly *= np.poly1d([1.0, -other]) / (tap - other)
+        coeffs = poly.coeffs[::-1]
+        matrix[j, :len(coeffs)] = coeffs
+    return taps, matrix
+
+
+def ls_farrow(taps=FARROW_TAPS, degree=FARROW_DEGREE, band=FARROW_BAND, grid=64):
+    """Least-squares Farrow design: tap weights w_j(mu) = sum_p C[j, p] mu^p such that
+    sum_j w_j(mu) exp(i w tap_j) fits exp(i w mu) for |f| <= band and mu in [0, 1)."""
+    taps = np.asarray(taps)
+    mus = (np.arange(grid) + 0.5) / grid
+    omegas = 2 * np.pi * np.linspace(-band, band, 4 * grid)
+    rows = []
+    target = []
+    for mu in mus:
+        powers = mu ** np.arange(degree + 1)
+        for omega in omegas:
+            phase = np.exp(1j * omega * taps)
+            rows.append(np.outer(phase, powers).reshape(-1))
+            target.append(np.exp(1j * omega * mu))
+    rows = np.array(rows)
+    target = np.array(target)
+    system = np.concatenate([rows.real, rows.imag])
+    goal = np.concatenate([target.real, target.imag])
+    solution, *_ = np.linalg.lstsq(system, goal, rcond=None)
+    return taps, solution.reshape(len(taps), degree + 1)
+
+
+DEFAULT_FARROW = ls_farrow()
+
+
+def farrow_error_db(farrow, band, grid=33):
+    """Worst-fraction NMSE of the interpolator over |f| <= band against an ideal shift."""
+    taps, matrix = farrow
+    omegas = 2 * np.pi * np.linspace(-band, band, 257)
+    worst = -np.inf
+    for mu in np.linspace(0, 1, grid, endpoint=False):
+        weights = matrix @ (mu ** np.arange(matrix.shape[1]))
+        response = np.exp(1j * np.outer(omegas, taps)) @ weights
+        error = np.mean(np.abs(response - np.exp(1j * omegas * mu)) ** 2)
+        worst = max(worst, 10 * np.log10(max(error, 1e-30)))
+    return float(worst)
+
+
+def fractional_advance(x, tau, farrow=DEFAULT_FARROW, wrap=True):
+    """x(n + tau) for every n, through a Farrow interpolator.
+
+    Returns the shifted signal and a mask of samples whose window stays
+    inside x (all true when wrap is set)."""
+    x = np.asarray(x)
+    count = len(x)
+    taps, matrix = farrow
+    whole = int(np.floor(tau))
+    mu = tau - whole
+    weights = matrix @ (mu ** np.arange(matrix.shape[1]))
+    n = np.arange(count)
+    out = np.zeros(count, np.result_type(x, np.complex128))
+    keep = np.ones(count, bool)
+    for weight, tap in zip(weights, taps):
+        source = n + whole + tap
+        if wrap:
+            out += weight * x[source % count]
+        else:
+            inside = (source >= 0) & (source < count)
+            keep &= inside
+            out += weight * np.where(inside, x[np.clip(source, 0, count - 1)], 0)
+    return out, keep
+
+
+def correlation(y, ref, lag):
+    """Circular sum of y(n + lag) ref*(n) over the length of ref."""
+    count = len(ref)
+    return np.sum(y[(np.arange(count) + lag) % len(y)] * np.conj(ref))
+
+
+def parabola_offset(left, centre, right):
+    denominator = left - 2 * centre + right
+    if denominator == 0:
+        return 0.0
+    return 0.5 * (left - right) / denominator
+
+
+@dataclass
+class Alignment:
+    delay: int
+    frac: float
+    out_of_window: bool
+    coarse_frac: float
+    peak_lag: int
+
+
+def search_delay(y, ref, first_lag, lags, length=1024, farrow=DEFAULT_FARROW,
+                 refine_length=None):
+    """Integer search over [first_lag, first_lag + lags) with one guard lag each side,
+    parabolic fit, then refinement through the Farrow at delta -/+ 1/4.
+
+    The model is y(n) ~ g ref(n - tau); the result tau = delay + frac with
+    frac in [0, 1). The search uses length samples of ref and the refinement
+    refine_length samples (all of ref when not given)."""
+    ref = np.asarray(ref)
+    search = ref[:length]
+    window = np.arange(first_lag - 1, first_lag + lags + 1)
+    power = np.array([abs(correlation(y, search, lag)) ** 2 for lag in window])
+    peak = int(np.argmax(power))
+    if peak == 0 or peak == len(window) - 1:
+        return Alignment(int(window[peak]), 0.0, True, 0.0, int(window[peak]))
+    lag = int(window[peak])
+    delta = parabola_offset(power[peak - 1], power[peak], power[peak + 1])
+
+    fine = ref[:refine_length] if refine_length else ref
+    refined = []
+    for step in (-0.25, 0.0, 0.25):
+        shifted, _ = fractional_advance(y, lag + delta + step, farrow)
+        refined.append(abs(correlation(shifted, fine, 0)) ** 2)
+    delta2 = delta + 0.25 * parabola_offset(*refined)
+    tau = lag + delta2
+    whole = int(np.floor(tau))
+    return Alignment(whole, float(tau - whole), False, float(delta), lag)
+
+
+def complex_gain(y, yd):
+    """g = sum y yd* / sum |yd|^2."""
+    return np.sum(y * np.conj(yd)) / np.sum(np.abs(yd) ** 2)
+
+
+def normalize(y, tau, correction, farrow=DEFAULT_FARROW, wrap=True):
+    shifted, keep = fractional_advance(y, tau, farrow, wrap)
+    return correction * shifted, keep
+
+
+def gain_extremes(u, y_norm, yd, threshold):
+    """Smallest and largest |y_norm| / |u| where |yd| is at or above the threshold."""
+    use = (np.abs(yd) >= threshold) & (np.abs(u) > 0)
+    gains = np.abs(y_norm[use]) / np.abs(u[use])
+    return float(gains.min()), float(gains.max())
+
+
+def optimal_step(j_min, j_max):
+    return 2.0 / (j_min + j_max)
+
+
+def coherent_average(repetitions):
+    return np.mean(np.asarray(repetitions), axis=0)
+
+
+def clip_magnitude(u, pa_max):
+    magnitude = np.abs(u)
+    factor = np.where(magnitude > pa_max, pa_max / np.maximum(magnitude, 1e-300), 1.0)
+    return u * factor
+
+
+def ilc_init(yd, gavg):
+    return np.asarray(yd) / gavg
+
+
+def linear_update(u, e, gamma):
+    return u + gamma * e
+
+
+def gain_update(u, e, y, beta, gamma, threshold):
+    """u + beta e u / y, falling back to u + gamma e where |y| is below the threshold."""
+    low = np.abs(y) < threshold
+    safe = np.where(low, 1.0, y)
+    return np.where(low, u + gamma * e, u + beta * e * u / safe)
+
+
+@dataclass
+class IlcConfig:
+    iterations: int = 8
+    law: str = "linear"
+    gamma: float = 0.5
+    beta: float = 1.0
+    rho: float = 1.0
+    gavg: float = 1.0
+    threshold: float = 0.0
+    pa_max: float = np.inf
+    auto_step: bool = False
+
+
+@dataclass
+class IlcResult:
+    u: np.ndarray
+    aborted: bool
+    detections: int
+    nmse: list = field(default_factory=list)
+    error_norms: list = field(default_factory=list)
+    steps: list = field(default_factory=list)
+    gains: tuple = None
+
+
+def run_ilc(measure, yd, cfg):
+    """Iterations 1..K of the learning loop on a measured plant.
+
+    measure(u) returns the aligned, gain-normalized (and, where wanted,
+    averaged) PA output for the input u. From iteration 2 an error norm above
+    rho times the previous one halves the active step and reruns the update
+    from the intact u_k; a second detection aborts."""
+    yd = np.asarray(yd)
+    u = ilc_init(yd, cfg.gavg)
+    gamma = cfg.gamma
+    beta = cfg.beta
+    previous = None
+    detections = 0
+    result = IlcResult(u=u, aborted=False, detections=0)
+    for k in range(1, cfg.iterations + 1):
+        y = measure(u)
+        e = yd - y
+        norm = float(np.sum(np.abs(e) ** 2))
+        result.error_norms.append(norm)
+        result.nmse.append(float(10 * np.log10(norm / np.sum(np.abs(yd) ** 2))))
+
+        if k == 1 and cfg.auto_step:
+            result.gains = gain_extremes(u, y, yd, cfg.threshold)
+            gamma = optimal_step(*result.gains)
+
+        if k >= 2 and norm > cfg.rho * previous:
+            detections += 1
+            if detections == 2:
+                result.aborted = True
+                break
+            if cfg.law == "gain":
+                beta /= 2
+            else:
+                gamma /= 2
+
+        if cfg.law == "gain":
+            u_next = gain_update(u, e, y, beta, gamma, cfg.threshold)
+        else:
+            u_next = linear_update(u, e, gamma)
+        result.steps.append(beta if cfg.law == "gain" else gamma)
+        u = clip_magnitude(u_next, cfg.pa_max)
+        previous = norm
+    result.u = u
+    result.detections = detections
+    return result
+
+
+def fit_gmp(yd, u_star, delay, lag, coeff_map, wrap=True):
+    h = gmp.basis(yd, delay, lag, coeff_map, wrap)
+    return gmp.solve_lstsq(h, u_star)
+
+
+def tracking_update(x, e, gamma, mu, theta_live, delay, lag, coeff_map, wrap=True):
+    """Damped Gauss-Newton step: fit delta theta to gamma e on the live basis."""
+    h = gmp.basis(x, delay, lag, coeff_map, wrap)
+    delta = gmp.solve_lstsq(h, gamma * np.asarray(e))
+    return np.asarray(theta_live) + mu * delta
+
+
+def averaging_gain_db(repetitions):
+    """Expected noise power reduction of coherent averaging, in dB."""
+    return 10 * np.log10(repetitions)
+
