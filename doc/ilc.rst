@@ -1,0 +1,263 @@
+ILC engine
+==========
+
+The ILC engine (``ozk_ilc``) plays the training signal into the actuator
+inputs and runs the learning passes of the iterative learning control method
+of "Iterative Learning Control for RF Power Amplifier Linearization"
+(sections III-C and III-D). It holds no sample memory of its own. Signals
+live in the capture memory, where the engine reads REF and the two PLAY
+buffers through the playback client port and writes PLAY through the pass
+write port. Observations arrive aligned and normalized on the conditioned
+read stream of the observation unit.
+
+The engine has two parts that are started independently by the sequencer.
+The playback (``ozk_ilc_playback``) reads one signal cyclically and sends it
+to every actuator input at one pair per clock. The pass unit
+(``ozk_ilc_pass``) starts the conditioned read stream, applies the learning
+law to every pair, writes the result into a PLAY buffer and reports the error
+and reference norms. The two meet only at the end of an update pass, when the
+playback is told to move to the buffer just written.
+
+Number formats
+--------------
+
+===========================  ======  ========================================
+Quantity                     Format  Note
+===========================  ======  ========================================
+REF sample (yd) in memory    Q1.15   full scale 1.0 is 32768
+PLAY sample (u) in memory    Q2.16   full scale 1.0 is 65536
+yd, u, y_norm in passes      Q2.16   as delivered by the read stream
+error e = yd - y_norm        Q2.16   saturated to +-131071 per component
+gamma, beta, init gain       Q3.13   unsigned, 1.0 is 8192
+rho                          Q4.12   unsigned, 1.0 is 4096
+amp_threshold, pa_max        Q1.15   magnitudes with the LSB of a sample
+error and reference norms    FP32    sum of squared magnitudes, full scale 1.0
+===========================  ======  ========================================
+
+Playback
+--------
+
+A start pulse (``i_play_start``) names the source (``CAP_MEM_REF``,
+``CAP_MEM_PLAY0`` or ``CAP_MEM_PLAY1``) and log2 of the signal length N. The
+playback reads the source word by word from address 0 and wraps after N/8
+words. It requests each word ahead of use and keeps up to 4 words in its own
+buffer, so the one grant per 4 clocks that the capture memory gives a
+streaming client exactly matches the output rate. Output starts when 2 words
+are buffered, within 16 clocks of the start, and never pauses afterwards.
+``o_play.valid`` is then high on every clock until ``i_play_stop``.
+
+``o_play_index`` is the sample index of lane 0 of the pair on ``o_play``. It
+steps by 2 each clock and wraps from N-2 to 0. ``o_play.first`` is high on
+the pair with index 0, which starts every repetition. ``o_play_new`` pulses
+with the first pair of a newly started signal and with the first pair taken
+from a new buffer. ``o_play_buffer`` names the memory that the pair on
+``o_play`` came from.
+
+REF samples are sent unchanged. PLAY samples are converted to Q1.15 by
+``sat16((u + 1) >>> 1)``, which rounds half up.
+
+When an update pass completes, the playback moves from the PLAY buffer it
+plays to the buffer the pass wrote, provided it was playing the pass's source
+buffer. Reads from the new buffer start at the next word address. The words
+already fetched from the old buffer are played first, so the switch appears
+at the output on a word boundary, within 24 clocks of ``o_pass_done``, and
+the index continues without a break. A failed pass, an init, NMSE or tracking
+pass never moves the playback.
+
+A start while the playback runs restarts it at index 0 after a break of a few
+clocks. A stop takes effect on the next clock. A read request that is waiting
+for its grant is still held until granted, as the memory protocol requires,
+and its data is discarded.
+
+Passes
+------
+
+A pass is started by ``i_pass_start`` with its kind, iteration number, source
+and destination buffers, N, L and capture mode. These and the unit
+configuration (``i_cfg``, ``i_align``) are latched on the start clock, and
+``i_pass_start`` is ignored while ``o_pass_busy`` is high. Two clocks later
+the pass pulses ``o_cond_start``. The source buffer, N, L and mode stay on
+the ``o_cond_*`` outputs for the whole pass. The read stream must start on a
+word boundary and deliver consecutive indices at one pair per clock. A lane
+whose ``use_sample`` bit is low is left out of both norms, and its error is
+taken as zero.
+
+===========  ==================================  ======  ====
+Kind         Written into the destination        Norms   Clip
+===========  ==================================  ======  ====
+init         u1 = init_gain * yd                 yes     yes
+update       u(k+1) from the selected law        yes     yes
+nmse         nothing                             yes     no
+track        gamma * e                           yes     no
+===========  ==================================  ======  ====
+
+The init pass uses only ``ref_pair``, so both of its norms are the norm of
+yd. The update pass takes u(k) from ``play_pair`` and y_norm from
+``obs_pair``. Words are written in address order, one word per 4 pairs, and
+``o_pass_done`` follows the grant of the last word.
+
+The linear law computes ``u + gamma * e`` and rounds exactly as follows, per
+component:
+
+* ``d = sat19((step * e + 4096) >>> 13)``
+* ``u' = sat18(u + d)`` for update, and for init with u = 0, e = yd and the
+  init gain as step
+* ``w = sat18((gamma * e + 4096) >>> 13)`` for the tracking pass
+
+The gain law computes ``u + beta * e * u / y_norm``. The ratio
+``u / y_norm`` is formed as ``u * conj(y_norm) / |y_norm|^2``, with the
+reciprocal of the normalized ``|y_norm|^2`` taken from a 256-entry seed table
+and one Newton step (about 16 significant bits). The ratio saturates at
++-8 per component (Q4.14), and ``e * u / y_norm`` saturates at +-2 per
+component before it is multiplied by beta. Where ``|y_norm|^2 < 4 *
+amp_threshold^2`` in Q2.16 units, or ``y_norm`` is zero, the linear law with
+gamma is used instead. The step gamma is ``align_t.step`` of the chain and
+beta is ``ilc_cfg_t.beta``.
+
+Clip
+~~~~
+
+Init and update results are clipped in magnitude with their phase kept. The
+limit in Q2.16 is ``LIM = 2 * pa_max - 2``. One LSB of Q1.15 is held back
+because the playback rounding can add up to 0.71 of that LSB to a magnitude.
+A sample with ``|u|^2 > LIM^2`` is scaled by the method of the actuator peak
+limiter, applied to the 36-bit power.
+
+#. ``e = floor(clz36(P) / 2)`` and ``j = (P << 2e) >> 28`` (64 to 255).
+#. ``R = floor(2^20 / sqrt(j + 1))``.
+#. ``s = min(65535, (LIM * R << e) >> 18)``.
+#. ``z = trunc(u * s / 65536)`` per component.
+
+The clipped magnitude never exceeds LIM and lies at most 0.8 % below it.
+
+Norms
+~~~~~
+
+Each norm is accumulated as the integer sum of ``(xI^2 >> 2) + (xQ^2 >> 2)``
+over the used samples, with x in Q2.16, in a 46-bit accumulator, and its
+value is that sum times 2^-30. ``o_err_norm`` and ``o_ref_norm`` hold it in
+FP32, truncated to 24 significant bits, from the end of a pass until the end
+of the next one. NMSE is their ratio.
+
+Divergence
+~~~~~~~~~~
+
+The engine keeps the error norm of the last completed update pass. From
+iteration 2 on, an update pass whose error norm E(k) exceeds
+``rho * E(k-1)`` has diverged. The comparison uses the two FP32 values and the
+exact product with rho, and equality is not divergence. On the first
+detection in an identification gamma and beta are both halved and the pass is
+run again from the intact u(k), so the halved step is the one that writes
+u(k+1). The halved steps stay in force for the rest of the identification. A
+second detection ends the pass with ``o_pass_fail`` and ``ERR_DIVERGED``, and
+the playback stays on u(k). An update pass with iteration 1 starts a new
+identification. It clears the halvings and the stored norm, and no check
+runs.
+
+``o_step_used`` reports the step that the last update or tracking pass
+applied, beta for the gain law and gamma otherwise. ``o_halvings`` counts the
+halvings of the current identification. ``o_pass_err`` keeps the reason of
+the last failure.
+
+Ports
+-----
+
+=====================  ===  =============  ==========================================
+Port                   Dir  Type           Description
+=====================  ===  =============  ==========================================
+i_clk                  in   1              clock
+i_rst_n                in   1              synchronous reset, active low
+i_play_start           in   1              start playback
+i_play_source          in   cap_mem_e      REF, PLAY0 or PLAY1
+i_play_log2_n          in   4              log2 N, 10 to 13
+i_play_stop            in   1              stop playback
+o_play                 out  play_stream_t  pair to every actuator input
+o_play_index           out  13             sample index of lane 0 of ``o_play``
+o_play_new             out  1              first pair of a new signal or buffer
+o_play_active          out  1              playback started and not stopped
+o_play_buffer          out  cap_mem_e      memory of the pair on ``o_play``
+o_cap_play_req         out  cap_req_t      capture memory, playback client, slot 0
+i_cap_play_rsp         in   cap_rsp_t      capture memory, playback client
+o_cap_pass_req         out  cap_req_t      capture memory, pass write client, slot 2
+i_cap_pass_rsp         in   cap_rsp_t      capture memory, pass write client
+o_cond_start           out  1              start the conditioned read stream
+o_cond_play_buffer     out  cap_mem_e      PLAY buffer read as ``play_pair``
+o_cond_log2_n          out  4              log2 N of the stream
+o_cond_mode            out  cap_mode_e     capture mode of the stream
+o_cond_log2_l          out  3              log2 L of the stream
+i_cond                 in   cond_stream_t  conditioned read stream
+i_pass_start           in   1              start a pass
+i_pass_kind            in   ilc_pass_e     init, update, nmse or track
+i_pass_iteration       in   4              iteration k, 1 starts an identification
+i_pass_src             in   cap_mem_e      PLAY buffer holding u(k)
+i_pass_dst             in   cap_mem_e      PLAY buffer written
+i_pass_log2_n          in   4              log2 N
+i_pass_log2_l          in   3              log2 L, passed to the stream
+i_pass_mode            in   cap_mode_e     capture mode, passed to the stream
+i_cfg                  in   ilc_cfg_t      law, beta, rho, init gain, threshold, PA max
+i_align                in   align_t        chain alignment, ``step`` is gamma
+o_pass_busy            out  1              pass running
+o_pass_done            out  1              pulse, pass completed
+o_pass_fail            out  1              pulse, pass failed
+o_pass_err             out  err_e          reason of the last failure
+o_err_norm             out  fp32_t         error norm of the last pass
+o_ref_norm             out  fp32_t         reference norm of the last pass
+o_step_used            out  16             step of the last update or tracking pass
+o_halvings             out  2              halvings in this identification
+=====================  ===  =============  ==========================================
+
+Microarchitecture
+-----------------
+
+Every pipeline stage holds at most one multiply of up to 18 by 18 bits, or
+two chained adds of up to 32 bits, or one add with a 2:1 mux. The norm
+accumulators add a 32-bit low word per clock and carry into the high word one
+clock later. The constant tables are generated by
+``scripts/gen_ilc_tables.py``.
+
+=====================  =========================================  =======
+Module                 Function                                   Clocks
+=====================  =========================================  =======
+ozk_ilc_playback       read requests, word buffer, output format  2
+ozk_word_gearbox       4-word buffer read one pair at a time
+ozk_ilc_pass           pass sequence, error and operand select    2
+ozk_ilc_law            linear law, law select, both lanes         32
+ozk_ilc_gain           gain law for one sample                    19
+ozk_recip              reciprocal, seed table and Newton step     4
+ozk_ilc_clip           magnitude clip for one sample              9
+ozk_ilc_writer         4 pairs into a word, 2-word write queue
+ozk_norm_acc           sum of squares and FP32 conversion         8
+ozk_ilc_diverge        divergence comparison                      4
+=====================  =========================================  =======
+
+A pass run takes N/2 clocks of stream plus the stream's own start latency and
+at most 44 clocks of pipeline, write and check. A rerun after a divergence
+repeats the whole run.
+
+Verification
+------------
+
+The unit testbench (``make test-ilc_unit``) drives ``ozk_ilc`` with a
+behavioral capture memory that grants the playback in slot 0 and the pass
+writes in slot 2, and with a behavioral read stream. Its expected values come
+from ``dv/tb/ilc/ilc_cases.py``: exact integer models of the linear law, the
+clip, the tracking pass, the norms and the divergence check, and a
+floating-point model of the gain law. The sequence runs an init pass, a
+linear identification with one rescued and one aborted divergence, a gain-law
+identification with beta halved, a tracking pass with unused samples, an
+NMSE pass of 8192 samples with saturated errors, two norms that differ only
+in the low mantissa bits, and a reset in mid-pass followed by a start on the
+first clock after it. Playback is checked on every clock for gaps, index,
+first flag, data and buffer switches.
+
+===========================================  ==========================
+Check                                        Result
+===========================================  ==========================
+linear, init, clip, track samples            exact, 9229 samples
+gain-law samples                             within 1 LSB (limit 4)
+clipped magnitude above LIM                  none
+norms and divergence decisions               exact, 13 pass runs
+playback gaps or wrong pairs                 none in 15026 pairs
+buffer switch after ``o_pass_done``          17 clocks at most
+pass overhead per run                        44 clocks at most
+===========================================  ==========================

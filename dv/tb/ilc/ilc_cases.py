@@ -1,0 +1,342 @@
+#!/usr/bin/env python3
+"""Stimulus and expected results for the ILC engine testbench.
+
+The expected values come from the arithmetic of the ILC engine document:
+exact integer models for the linear law, the clip, the tracking pass and the
+norms, and a floating-point model with a stated tolerance for the gain law.
+"""
+import argparse
+import math
+import os
+
+import numpy as np
+
+ADAPT_MAX = (1 << 17) - 1
+ADAPT_MIN = -(1 << 17)
+DELTA_MAX = (1 << 18) - 1
+DELTA_MIN = -(1 << 18)
+ERROR_MAX = (1 << 17) - 1
+STEP_ONE = 1 << 13
+RHO_ONE = 1 << 12
+NORM_FRAC_BITS = 30
+
+PASS_INIT, PASS_UPDATE, PASS_NMSE, PASS_TRACK = range(4)
+MEM_REF, MEM_PLAY0, MEM_PLAY1 = 0, 1, 2
+MODE_REFERENCE, MODE_AVERAGED, MODE_LIVE = 0, 1, 2
+
+# gain-law tolerance in Q2.16 LSB, and the clip shortfall bound
+GAIN_TOLERANCE = 4
+CLIP_SHORTFALL = 0.008
+
+
+def sat(value, low, high):
+    return np.minimum(np.maximum(value, low), high)
+
+
+def round_shift(value, shift):
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def linear_delta(step, error):
+    return sat(round_shift(step * error, 13), DELTA_MIN, DELTA_MAX)
+
+
+def clip_limit(pa_max):
+    return 2 * (pa_max - 1) if pa_max > 0 else 0
+
+
+def rsqrt_top(index):
+    return math.isqrt((1 << 40) // (index + 1))
+
+
+def clip_exact(i, q, pa_max):
+    limit = clip_limit(pa_max)
+    out_i = i.copy()
+    out_q = q.copy()
+    power = i * i + q * q
+    for k in np.nonzero(power > limit * limit)[0]:
+        p = int(power[k])
+        zeros = 35 - (p.bit_length() - 1)
+        half = zeros // 2
+        index = (p << (2 * half)) >> 28
+        scale = min(65535, ((limit * rsqrt_top(index)) << half) >> 18)
+        for out, value in ((out_i, int(i[k])), (out_q, int(q[k]))):
+            magnitude = (abs(value) * scale) >> 16
+            out[k] = -magnitude if value < 0 else magnitude
+    return out_i, out_q, power > limit * limit
+
+
+def norm(i, q):
+    return int(np.sum((i * i) >> 2) + np.sum((q * q) >> 2))
+
+
+def fp32_trunc(total):
+    if total == 0:
+        return 0, 0, 0
+    msb = total.bit_length() - 1
+    mant = total >> (msb - 23) if msb >= 23 else total << (23 - msb)
+    bits = ((msb + 127 - NORM_FRAC_BITS) << 23) | (mant & 0x7FFFFF)
+    return bits, msb, mant
+
+
+def diverged(error_total, prev_total, rho):
+    _, msb_e, mant_e = fp32_trunc(error_total)
+    _, msb_p, mant_p = fp32_trunc(prev_total)
+    if error_total == 0:
+        return False
+    left = mant_e << (msb_e + 12 + 64)
+    right = rho * mant_p << (msb_p + 64)
+    return left > right
+
+
+def plant(u_i, u_q, rng, noise, extra=0.0):
+    u = (u_i + 1j * u_q) / 65536.0
+    drive = 1.6 * u
+    power = np.abs(drive) ** 2
+    y = drive * (1 - 0.2 * power) * np.exp(1j * 0.3 * power)
+    y = y + noise * (rng.standard_normal(u.size) + 1j * rng.standard_normal(u.size))
+    if extra:
+        y = y + extra * (rng.standard_normal(u.size) + 1j * rng.standard_normal(u.size))
+    y_i = sat(np.round(y.real * 65536).astype(np.int64), ADAPT_MIN, ADAPT_MAX)
+    y_q = sat(np.round(y.imag * 65536).astype(np.int64), ADAPT_MIN, ADAPT_MAX)
+    return y_i, y_q
+
+
+def write_hex(path, values, width):
+    mask = (1 << width) - 1
+    digits = (width + 3) // 4
+    with open(path, "w") as handle:
+        for value in values:
+            handle.write(f"{int(value) & mask:0{digits}x}\n")
+
+
+def pack(i, q, width):
+    mask = (1 << width) - 1
+    return [((int(a) & mask) << width) | (int(b) & mask) for a, b in zip(i, q)]
+
+
+class Case:
+    def __init__(self, out, seed):
+        self.out = out
+        self.rng = np.random.default_rng(seed)
+        self.passes = []
+        self.buffers = {}
+        self.prev_total = None
+        self.halvings = 0
+        self.step_used = 0
+        n_max = 8192
+        ref = 0.25 * (self.rng.standard_normal(n_max) + 1j * self.rng.standard_normal(n_max)) / math.sqrt(2)
+        peaks = self.rng.choice(n_max, 40, replace=False)
+        ref[peaks] *= 3.4 / np.maximum(np.abs(ref[peaks]) / 0.25, 1e-3)
+        ref_i = sat(np.round(ref.real * 32768).astype(np.int64), -32768, 32767)
+        ref_q = sat(np.round(ref.imag * 32768).astype(np.int64), -32768, 32767)
+        ref_i[-64:] = -32768
+        ref_q[-64:] = -32768
+        self.ref_i, self.ref_q = ref_i, ref_q
+        write_hex(os.path.join(out, "ref.hex"), pack(ref_i, ref_q, 16), 32)
+
+    def yd(self, n):
+        return self.ref_i[:n] << 1, self.ref_q[:n] << 1
+
+    def run(self, kind, iteration, src, dst, log2_n, cfg, obs, use=None, preload=False, mode=MODE_AVERAGED):
+        n = 1 << log2_n
+        yd_i, yd_q = self.yd(n)
+        if use is None:
+            use = np.ones(n, dtype=np.int64)
+        obs_i, obs_q = obs
+        gamma, beta, rho = cfg["gamma"], cfg["beta"], cfg["rho"]
+        if kind == PASS_UPDATE and iteration <= 1:
+            self.halvings = 0
+            self.prev_total = None
+
+        if kind == PASS_INIT:
+            e_i, e_q = yd_i * use, yd_q * use
+        else:
+            e_i = sat(yd_i - obs_i, -ERROR_MAX, ERROR_MAX) * use
+            e_q = sat(yd_q - obs_q, -ERROR_MAX, ERROR_MAX) * use
+        err_total = norm(e_i, e_q)
+        ref_total = norm(yd_i * use, yd_q * use)
+
+        fail = False
+        runs = 1
+        checked = kind == PASS_UPDATE and iteration >= 2 and self.prev_total is not None
+        if checked and diverged(err_total, self.prev_total, rho):
+            if self.halvings:
+                fail = True
+            else:
+                self.halvings = 1
+                runs = 2
+        if kind == PASS_UPDATE:
+            self.prev_total = err_total
+
+        h = self.halvings if kind == PASS_UPDATE else 0
+        step_used = self.step_used
+        tol = np.zeros(n, dtype=np.int64)
+        exp_i = np.zeros(n, dtype=np.int64)
+        exp_q = np.zeros(n, dtype=np.int64)
+        limit = clip_limit(cfg["pa_max"])
+        if kind == PASS_INIT:
+            u_i = sat(linear_delta(cfg["init_gain"], e_i), ADAPT_MIN, ADAPT_MAX)
+            u_q = sat(linear_delta(cfg["init_gain"], e_q), ADAPT_MIN, ADAPT_MAX)
+            exp_i, exp_q, _ = clip_exact(u_i, u_q, cfg["pa_max"])
+        elif kind == PASS_TRACK:
+            step_used = gamma
+            exp_i = sat(linear_delta(gamma, e_i), ADAPT_MIN, ADAPT_MAX)
+            exp_q = sat(linear_delta(gamma, e_q), ADAPT_MIN, ADAPT_MAX)
+        elif kind == PASS_UPDATE:
+            u_i, u_q = self.buffers[src]
+            g_eff = gamma >> h
+            b_eff = beta >> h
+            lin_i = sat(u_i + linear_delta(g_eff, e_i), ADAPT_MIN, ADAPT_MAX)
+            lin_q = sat(u_q + linear_delta(g_eff, e_q), ADAPT_MIN, ADAPT_MAX)
+            if cfg["gain_law"]:
+                step_used = b_eff
+                power = obs_i * obs_i + obs_q * obs_q
+                low = (power == 0) | (power < 4 * cfg["threshold"] ** 2)
+                y = obs_i + 1j * obs_q
+                u = u_i + 1j * u_q
+                e = e_i + 1j * e_q
+                safe = np.where(low, 1, y)
+                # u/y saturates in Q4.14 and e*u/y in Q2.16, per component
+                ratio = u / safe
+                ratio = sat(ratio.real, ADAPT_MIN / 2**14, ADAPT_MAX / 2**14) + 1j * sat(
+                    ratio.imag, ADAPT_MIN / 2**14, ADAPT_MAX / 2**14)
+                update = e * ratio
+                update = sat(update.real, ADAPT_MIN, ADAPT_MAX) + 1j * sat(update.imag, ADAPT_MIN, ADAPT_MAX)
+                delta = (b_eff / STEP_ONE) * update
+                delta = sat(delta.real, DELTA_MIN, DELTA_MAX) + 1j * sat(delta.imag, DELTA_MIN, DELTA_MAX)
+                next_float = u + delta
+                g_i = sat(np.round(next_float.real).astype(np.int64), ADAPT_MIN, ADAPT_MAX)
+                g_q = sat(np.round(next_float.imag).astype(np.int64), ADAPT_MIN, ADAPT_MAX)
+                pre_i = np.where(low, lin_i, g_i)
+                pre_q = np.where(low, lin_q, g_q)
+                exp_i, exp_q, _ = clip_exact(pre_i, pre_q, cfg["pa_max"])
+                near = np.hypot(g_i, g_q) > (1 - 2 * CLIP_SHORTFALL) * limit
+                tol = np.where(low, 0, GAIN_TOLERANCE)
+                tol = np.where(~low & near, int(CLIP_SHORTFALL * limit) + GAIN_TOLERANCE, tol)
+            else:
+                step_used = g_eff
+                exp_i, exp_q, _ = clip_exact(lin_i, lin_q, cfg["pa_max"])
+
+        self.step_used = step_used
+        index = len(self.passes)
+        prefix = os.path.join(self.out, f"pass{index}")
+        write_hex(prefix + "_obs.hex", pack(obs_i, obs_q, 18), 36)
+        write_hex(prefix + "_use.hex", use, 4)
+        write_hex(prefix + "_exp.hex", pack(exp_i, exp_q, 18), 36)
+        write_hex(prefix + "_tol.hex", tol, 16)
+        if preload:
+            u_i, u_q = self.buffers[src]
+            write_hex(prefix + "_pre.hex", pack(u_i, u_q, 18), 36)
+        check = kind != PASS_NMSE and not fail
+        if check and kind in (PASS_INIT, PASS_UPDATE, PASS_TRACK):
+            self.buffers[dst] = (exp_i, exp_q)
+        err_bits = fp32_trunc(err_total)[0]
+        ref_bits = fp32_trunc(ref_total)[0]
+        fields = [kind, iteration, src, dst, log2_n, mode, cfg["gain_law"], gamma, beta, rho,
+                  cfg["init_gain"], cfg["threshold"], cfg["pa_max"], int(preload), int(fail),
+                  self.halvings, step_used, err_bits, ref_bits, int(check), limit, runs]
+        self.passes.append(fields)
+        return fail
+
+    def finish(self):
+        with open(os.path.join(self.out, "passes.txt"), "w") as handle:
+            handle.write(f"{len(self.passes)}\n")
+            for fields in self.passes:
+                handle.write(" ".join(str(int(f)) for f in fields) + "\n")
+
+
+def nudge_error(case, obs_i, obs_q, log2_n):
+    """Moves one observation so that the error norm grows by a few units of
+    its 24-bit mantissa, well below the top 16 bits."""
+    n = 1 << log2_n
+    yd_i, yd_q = case.yd(n)
+    e_i = sat(yd_i - obs_i, -ERROR_MAX, ERROR_MAX)
+    e_q = sat(yd_q - obs_q, -ERROR_MAX, ERROR_MAX)
+    base = norm(e_i, e_q)
+    _, msb, mant = fp32_trunc(base)
+    unit = 1 << max(msb - 23, 0)
+    k = int(np.argmax(np.abs(e_i) * (np.abs(e_i) < 20000)))
+    direction = 1 if e_i[k] >= 0 else -1
+    for delta in range(1, 4096):
+        trial = obs_i.copy()
+        trial[k] -= direction * delta
+        t_i = sat(yd_i - trial, -ERROR_MAX, ERROR_MAX)
+        grown = norm(t_i, e_q)
+        _, msb_t, mant_t = fp32_trunc(grown)
+        if msb_t == msb and 4 <= mant_t - mant <= 64 and (mant_t >> 8) == (mant >> 8):
+            return trial
+    raise RuntimeError("no observation nudge found")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=7)
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+
+    case = Case(args.out, args.seed)
+    rng = case.rng
+    log2_n = 10
+    n = 1 << log2_n
+    cfg = dict(gamma=int(0.6 * STEP_ONE), beta=int(0.9 * STEP_ONE), rho=RHO_ONE,
+               init_gain=int(0.625 * STEP_ONE), threshold=int(0.02 * 32768),
+               pa_max=int(0.5 * 32768), gain_law=0)
+    zero = (np.zeros(n, dtype=np.int64), np.zeros(n, dtype=np.int64))
+    noise = 2.0 ** -11
+
+    case.run(PASS_INIT, 0, MEM_PLAY1, MEM_PLAY0, log2_n, cfg, zero, mode=MODE_REFERENCE)
+
+    # linear identification: two good iterations, one rescued, one aborted
+    u = case.buffers[MEM_PLAY0]
+    case.run(PASS_UPDATE, 1, MEM_PLAY0, MEM_PLAY1, log2_n, cfg, plant(*u, rng, noise))
+    u = case.buffers[MEM_PLAY1]
+    case.run(PASS_UPDATE, 2, MEM_PLAY1, MEM_PLAY0, log2_n, cfg, plant(*u, rng, noise))
+    u = case.buffers[MEM_PLAY0]
+    case.run(PASS_UPDATE, 3, MEM_PLAY0, MEM_PLAY1, log2_n, cfg, plant(*u, rng, noise, extra=0.05))
+    u = case.buffers[MEM_PLAY1]
+    case.run(PASS_UPDATE, 4, MEM_PLAY1, MEM_PLAY0, log2_n, cfg, plant(*u, rng, noise, extra=0.15))
+
+    # gain law: a new identification, then a rescued divergence with beta halved
+    gain_cfg = dict(cfg, gain_law=1, pa_max=int(0.45 * 32768))
+    u = case.buffers[MEM_PLAY1]
+    obs_i, obs_q = plant(*u, rng, noise)
+    edge = 2 * gain_cfg["threshold"]
+    obs_i[100:103] = [edge, edge - 1, 0]
+    obs_q[100:103] = [0, 0, 0]
+    case.run(PASS_UPDATE, 1, MEM_PLAY1, MEM_PLAY0, log2_n, gain_cfg, (obs_i, obs_q))
+    u = case.buffers[MEM_PLAY0]
+    case.run(PASS_UPDATE, 2, MEM_PLAY0, MEM_PLAY1, log2_n, gain_cfg, plant(*u, rng, noise, extra=0.2),
+             preload=True)
+
+    # tracking pass on a live capture with unused samples at both ends
+    use = np.ones(n, dtype=np.int64)
+    use[:3] = 0
+    use[-5:] = 0
+    track_obs = plant(*case.yd(n), rng, noise)
+    track_obs = (track_obs[0] * 5 // 8, track_obs[1] * 5 // 8)
+    case.run(PASS_TRACK, 0, MEM_PLAY1, MEM_PLAY0, log2_n, cfg, track_obs, use=use, mode=MODE_LIVE)
+
+    # full-length NMSE pass with saturating errors
+    n_max = 8192
+    big_i = np.where(np.arange(n_max) % 7 == 0, ADAPT_MAX, ADAPT_MIN)
+    big_q = np.where(np.arange(n_max) % 5 == 0, ADAPT_MIN, ADAPT_MAX)
+    case.run(PASS_NMSE, 0, MEM_PLAY1, MEM_PLAY0, 13, cfg, (big_i, big_q), mode=MODE_AVERAGED)
+
+    # error norms that differ from the previous one in the low mantissa bits only
+    u = case.buffers[MEM_PLAY1]
+    base_i, base_q = plant(*u, rng, noise)
+    case.run(PASS_UPDATE, 1, MEM_PLAY1, MEM_PLAY0, log2_n, cfg, (base_i, base_q), preload=True)
+    near_i = nudge_error(case, base_i, base_q, log2_n)
+    u = case.buffers[MEM_PLAY0]
+    case.run(PASS_UPDATE, 2, MEM_PLAY0, MEM_PLAY1, log2_n, cfg, (near_i, base_q))
+    u = case.buffers[MEM_PLAY1]
+    case.run(PASS_UPDATE, 3, MEM_PLAY1, MEM_PLAY0, log2_n, cfg, (near_i, base_q))
+
+    case.finish()
+    print(f"wrote {len(case.passes)} passes to {args.out}")
+
+
+if __name__ == "__main__":
+    main()
