@@ -1,0 +1,981 @@
+Registers
+=========
+
+Ozark-DPD is controlled through an APB4 slave with 32-bit data and a 16-bit
+byte address. The block decodes address bits 15 to 2 and ignores bits 1
+and 0. Registers answer without wait states and honour ``PSTRB`` byte by byte.
+Three windows reach the block's memories with a bounded number of wait
+states: the coefficient sets (theta), the shadow LUTs, and the capture memory.
+The interrupt ``o_irq`` is a level output, high while any bit of
+``IRQ_STATUS`` that is also set in ``IRQ_ENABLE`` is set.
+
+==================  =========================  ======================================
+Address range       Contents                   Mapped part
+==================  =========================  ======================================
+0x0000 to 0x00FF    global registers           the offsets listed below
+0x0100 to 0x04FF    chain registers            chain ``c`` at ``0x0100 + 0x0100*c``,
+                                               ``c`` below CHAINS
+0x1000 to 0x17FF    theta window               chains below CHAINS
+0x4000 to 0x7FFF    shadow LUT window          chains below CHAINS, branches below
+                                               BRANCHES
+0x8000 to 0xFFFF    capture window             all
+==================  =========================  ======================================
+
+Every other address is unmapped. Register offsets, field positions and masks
+for both builds are given in the C header ``sw/ozk_dpd_regs.h``.
+
+Access types
+------------
+
+======  ========================================================================
+Access  Behaviour
+======  ========================================================================
+RW      Read and write. Only the strobed bytes change.
+RO      Read only. A write is refused.
+W1C     Reads the status. Writing 1 to a strobed bit clears it.
+WO      A write acts on the fields of the strobed bytes. Reads return zero.
+WC      Read-only counter. Any write clears it.
+======  ========================================================================
+
+Bits not listed in a register read zero and are ignored on write. A field
+whose byte is not strobed keeps its value, and a write action tied to a field
+(a command, an enable, a discard) happens only when its byte is strobed. The
+reset column gives the value after reset, where "build" means the build
+parameter.
+
+Global registers
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 16 7 12 40
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 0x0000
+     - ID
+     - 31:0
+     - ID
+     - RO
+     - 0x4F5A4450
+     - Reads 0x4F5A4450.
+   * - 0x0004
+     - BUILD
+     - 3:0
+     - BUILD
+     - RO
+     - build
+     - 0 Macro, 1 Small-cell.
+   * -
+     -
+     - 7:4
+     - CHAINS
+     - RO
+     - build
+     - Number of chains (4 or 2).
+   * -
+     -
+     - 15:8
+     - BRANCHES
+     - RO
+     - build
+     - LUT branches per chain (12 or 1).
+   * -
+     -
+     - 23:16
+     - ORX_WIDTH
+     - RO
+     - build
+     - ORx port sample width (14 or 10).
+   * - 0x0010
+     - IRQ_STATUS
+     - 0
+     - JOB_DONE
+     - W1C
+     - 0
+     - A job ended without error.
+   * -
+     -
+     - 1
+     - JOB_ERROR
+     - W1C
+     - 0
+     - A job ended with an error or was aborted.
+   * -
+     -
+     - 2
+     - NMSE_ALARM
+     - W1C
+     - 0
+     - A monitored NMSE exceeded NMSE_ALARM.
+   * -
+     -
+     - 3
+     - LOG_OVERFLOW
+     - W1C
+     - 0
+     - An error log entry was dropped because the log was full.
+   * - 0x0014
+     - IRQ_ENABLE
+     - 3:0
+     - ENABLE
+     - RW
+     - 0
+     - o_irq is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set.
+   * - 0x0020
+     - JOB_CMD
+     - 2:0
+     - JOB
+     - WO
+     - 0
+     - Job code (job_e): 1 REF_CAPTURE, 2 IDENTIFY, 3 TRACK, 4 MONITOR, 5 VERIFY, 7 ABORT.
+   * -
+     -
+     - 5:4
+     - CHAIN
+     - WO
+     - 0
+     - Chain the job works on. Ignored for ABORT.
+   * -
+     -
+     - 8
+     - USE_REF
+     - WO
+     - 0
+     - IDENTIFY uses the REF already loaded for this chain instead of capturing its own.
+   * - 0x0024
+     - JOB_STATUS
+     - 0
+     - BUSY
+     - RO
+     - 0
+     - A job runs.
+   * -
+     -
+     - 6:4
+     - JOB
+     - RO
+     - 0
+     - Job code.
+   * -
+     -
+     - 9:8
+     - CHAIN
+     - RO
+     - 0
+     - Chain.
+   * -
+     -
+     - 15:12
+     - PHASE
+     - RO
+     - 0
+     - Phase (phase_e).
+   * -
+     -
+     - 20:16
+     - RESULT
+     - RO
+     - 0
+     - Error code of the last job (err_e), 0 on success.
+   * -
+     -
+     - 27:24
+     - ITERATION
+     - RO
+     - 0
+     - ILC iteration in progress.
+   * - 0x0028
+     - JOB_CLOCKS
+     - 31:0
+     - CLOCKS
+     - RO
+     - 0
+     - Clock count.
+   * - 0x0030
+     - ILC_CTRL
+     - 3:0
+     - ITERATIONS
+     - RW
+     - 8
+     - Iterations K, 1 to 15.
+   * -
+     -
+     - 4
+     - GAIN_LAW
+     - RW
+     - 0
+     - 0 linear law, 1 instantaneous-gain law.
+   * -
+     -
+     - 5
+     - AUTO_STEP
+     - RW
+     - 0
+     - 1 sets the step to 2/(Jmin+Jmax) from the measured gains.
+   * -
+     -
+     - 10:8
+     - LOG2_L
+     - RW
+     - 4
+     - Repetitions averaged per capture, L = 2^LOG2_L, 0 to 6.
+   * -
+     -
+     - 15:12
+     - LOG2_N
+     - RW
+     - 13
+     - Capture length, N = 2^LOG2_N samples, 10 to 13.
+   * - 0x0034
+     - ILC_STEP
+     - 15:0
+     - STEP
+     - RW
+     - 0x2000
+     - Step gamma, unsigned Q2.14.
+   * - 0x0038
+     - ILC_RHO
+     - 15:0
+     - RHO
+     - RW
+     - 0x4000
+     - Factor rho, unsigned Q2.14.
+   * - 0x003C
+     - ILC_INIT_GAIN
+     - 15:0
+     - INIT_GAIN
+     - RW
+     - 0x4000
+     - 1/gavg for u1 = yd/gavg, unsigned Q2.14.
+   * - 0x0040
+     - ILC_AMP_THRESHOLD
+     - 15:0
+     - THRESHOLD
+     - RW
+     - 0x0400
+     - Magnitude, LSB of a sample.
+   * - 0x0044
+     - ILC_PA_MAX
+     - 15:0
+     - PA_MAX
+     - RW
+     - 0x7FFF
+     - Magnitude, LSB of a sample.
+   * - 0x0050
+     - CAP_CTRL
+     - 1:0
+     - ORX_SELECT
+     - RW
+     - 0
+     - Chain driven on o_orx_sel while no job steers the ORx.
+   * - 0x0054
+     - CAP_SETTLE
+     - 15:0
+     - SETTLE
+     - RW
+     - 0x0100
+     - Clocks.
+   * - 0x0058
+     - CAP_WATCHDOG
+     - 31:0
+     - WATCHDOG
+     - RW
+     - 0x00100000
+     - Clocks a capture may take before it fails.
+   * - 0x005C
+     - CAP_REJECT_LIMIT
+     - 7:0
+     - LIMIT
+     - RW
+     - 0x10
+     - Repetitions.
+   * - 0x0060
+     - CAP_BLANK_THRESHOLD
+     - 31:0
+     - THRESHOLD
+     - RW
+     - 0x00001000
+     - Repetition energy below which it counts as blanked.
+   * - 0x0064
+     - CAP_SLIP_COHERENCE
+     - 15:0
+     - COHERENCE
+     - RW
+     - 0x4000
+     - Lag-0 coherence, unsigned Q1.15, below which the slip check does not decide.
+   * - 0x0068
+     - CAP_WINDOW_PAGE
+     - 2:0
+     - MEM
+     - RW
+     - 0
+     - Memory shown in the capture window (cap_mem_e): 0 REF, 1 PLAY0, 2 PLAY1, 3 OBS0, 4 OBS1.
+   * -
+     -
+     - 8
+     - PAGE
+     - RW
+     - 0
+     - Sample index bit 12 of the window.
+   * - 0x0070
+     - SOLVER_LOADING
+     - 31:0
+     - LOADING
+     - RW
+     - 0x358637BD
+     - FP32, default 1.0e-6.
+   * - 0x0074
+     - SOLVER_COND_LIMIT
+     - 31:0
+     - LIMIT
+     - RW
+     - 0x49742400
+     - FP32 in the units of the pivot-ratio estimate, default 1.0e6.
+   * - 0x0078
+     - SOLVER_NORM_LIMIT
+     - 31:0
+     - LIMIT
+     - RW
+     - 0x42800000
+     - FP32, default 64.0.
+   * - 0x007C
+     - TRACK_MU
+     - 31:0
+     - MU
+     - RW
+     - 0x3F000000
+     - FP32, default 0.5.
+   * - 0x0080
+     - MARGIN
+     - 15:0
+     - MARGIN
+     - RW
+     - 0x1425
+     - M = 10^(margin/10) as unsigned Q4.12 (0x1425 is 1 dB). A candidate commits when NMSE_cand x M <= NMSE_live.
+   * - 0x0084
+     - STROBE_TIMEOUT
+     - 31:0
+     - TIMEOUT
+     - RW
+     - 0x00096000
+     - Clocks after an arm before the change is applied without a strobe, 0 disables.
+   * - 0x0088
+     - TIMER_INTERVAL
+     - 31:0
+     - INTERVAL
+     - RW
+     - 0x00EA6000
+     - Clocks between two automatic job starts.
+   * - 0x008C
+     - AUTO_CTRL
+     - 0
+     - TRACK
+     - RW
+     - 0
+     - Run TRACK on the visited chain.
+   * -
+     -
+     - 1
+     - MONITOR
+     - RW
+     - 0
+     - Run MONITOR on the visited chain.
+   * -
+     -
+     - 11:8
+     - CHAINS
+     - RW
+     - all
+     - Chains visited in turn. Bits of absent chains read zero.
+   * - 0x0090
+     - NMSE_ALARM
+     - 31:0
+     - THRESHOLD
+     - RW
+     - 0x3C23D70A
+     - FP32 ratio, default 0.01 (-20 dB).
+   * - 0x00A0
+     - LOG_STATUS
+     - 4:0
+     - COUNT
+     - RO
+     - 0
+     - Entries held, 0 to 16.
+   * -
+     -
+     - 8
+     - OVERFLOW
+     - W1C
+     - 0
+     - An entry was dropped because the log was full.
+   * - 0x00A4
+     - LOG_DATA
+     - 4:0
+     - CODE
+     - RO
+     - 0
+     - Error code (err_e).
+   * -
+     -
+     - 9:8
+     - CHAIN
+     - RO
+     - 0
+     - Chain.
+   * -
+     -
+     - 15:12
+     - PHASE
+     - RO
+     - 0
+     - Job phase (phase_e) when the error was logged.
+   * -
+     -
+     - 31
+     - VALID
+     - RO
+     - 0
+     - 1 when an entry was returned, 0 when the log was empty.
+
+Register notes
+~~~~~~~~~~~~~~
+
+The job parameters (``ILC_*``, ``CAP_SETTLE`` to ``CAP_SLIP_COHERENCE``,
+``SOLVER_*``, ``TRACK_MU``, ``MARGIN``, ``NMSE_ALARM``) and the chain's
+alignment and coefficient map are latched by each unit when a job starts. A
+write during a job is accepted and takes effect at the next job.
+
+A write to ``JOB_CMD`` passes the command to the sequencer on the clock after
+the access. ``JOB`` must be a listed code and ``CHAIN`` must be below CHAINS,
+otherwise the write is refused. The sequencer itself refuses a job that its
+own state does not allow (for example TRACK while the live bank's
+theta-valid flag is clear, or IDENTIFY with ``USE_REF`` and no REF loaded for
+the chain) and reports it as a job error with its code in the log.
+
+An ``ILC_CTRL`` write outside the listed ranges is refused and the register
+keeps its value. So is a ``CAP_CTRL`` write with ``ORX_SELECT`` not below
+CHAINS, and a ``CAP_WINDOW_PAGE`` write with ``MEM`` above 4.
+
+``CAP_CTRL.ORX_SELECT`` drives ``o_orx_sel`` while no job steers the
+observation receiver. A running job that observes a chain steers it to that
+chain and hands it back to ``ORX_SELECT`` when it ends. The field itself is
+never changed by a job.
+
+``MARGIN`` is used by cross-multiplying the norms. A candidate is committed
+when ``CAND_ERR x LIVE_REF x M <= LIVE_ERR x CAND_REF``, with the norms of the
+verification and baseline captures.
+
+``LOG_DATA`` returns and removes the oldest log entry. A read of an empty log
+returns zero, with ``VALID`` low, and removes nothing. The log holds 16
+entries. An entry that finds the log full is dropped, and both
+``LOG_STATUS.OVERFLOW`` and ``IRQ_STATUS.LOG_OVERFLOW`` are set.
+
+Chain registers
+---------------
+
+The chain registers of chain ``c`` sit at ``0x0100 + 0x0100*c`` plus the
+offset below. In the Small-cell build only ``CH_BRANCH_CFG`` of branch 0
+is mapped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 16 7 12 40
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 0x00
+     - CH_CTRL
+     - 0
+     - DPD_EN
+     - RW
+     - 0
+     - 1 enables DPD onto the most recently committed bank, 0 selects bypass.
+   * -
+     -
+     - 1
+     - DISCARD
+     - WO
+     - 0
+     - 1 empties the shadow bank and clears its owner.
+   * - 0x04
+     - CH_STATUS
+     - 1:0
+     - LIVE
+     - RO
+     - 0
+     - Live selection (sel_e): 0 bypass, 1 bank 0, 2 bank 1.
+   * -
+     -
+     - 3:2
+     - SELECTION
+     - RO
+     - 0
+     - Selection of the pair at the actuator input stage (sel_e).
+   * -
+     -
+     - 5:4
+     - BANK0_STATE
+     - RO
+     - 0
+     - Bank 0 state (bank_state_e): 0 empty, 1 loaded, 2 committed.
+   * -
+     -
+     - 7:6
+     - BANK1_STATE
+     - RO
+     - 0
+     - Bank 1 state.
+   * -
+     -
+     - 9:8
+     - BANK0_OWNER
+     - RO
+     - 0
+     - Bank 0 owner (owner_e): 0 none, 1 APB, 2 job.
+   * -
+     -
+     - 11:10
+     - BANK1_OWNER
+     - RO
+     - 0
+     - Bank 1 owner.
+   * -
+     -
+     - 13:12
+     - TRIAL
+     - RO
+     - 0
+     - Trial state (trial_e): 0 idle, 1 armed, 2 running, 3 rolling.
+   * -
+     -
+     - 14
+     - SHADOW
+     - RO
+     - 0
+     - Shadow bank index.
+   * -
+     -
+     - 15
+     - ARMED
+     - RO
+     - 0
+     - A change of selection is pending.
+   * -
+     -
+     - 16
+     - DRAIN
+     - RO
+     - 0
+     - The actuator drains pairs of the previous selection.
+   * -
+     -
+     - 17
+     - THETA_VALID0
+     - RO
+     - 0
+     - Bank 0 LUT was built from its theta.
+   * -
+     -
+     - 18
+     - THETA_VALID1
+     - RO
+     - 0
+     - Bank 1 LUT was built from its theta.
+   * -
+     -
+     - 19
+     - HOLD
+     - RO
+     - 0
+     - An enable or disable is held.
+   * -
+     -
+     - 20
+     - HOLD_ENABLE
+     - RO
+     - 0
+     - Value of the held enable or disable.
+   * -
+     -
+     - 21
+     - JOB
+     - RO
+     - 0
+     - A job owns the chain.
+   * - 0x08
+     - CH_PEAK_LIMIT
+     - 15:0
+     - LIMIT
+     - RW
+     - 0x7FFF
+     - Output magnitude limit, LSB of a sample.
+   * - 0x0C
+     - CH_GUARD_COUNT
+     - 31:0
+     - COUNT
+     - WC
+     - 0
+     - Saturating count.
+   * - 0x10
+     - CH_TIMEOUT_COUNT
+     - 31:0
+     - COUNT
+     - WC
+     - 0
+     - Saturating count.
+   * - 0x14
+     - CH_LUT_SAT_COUNT
+     - 31:0
+     - COUNT
+     - WC
+     - 0
+     - Saturating count.
+   * - 0x20
+     - CH_ALIGN_DELAY
+     - 9:0
+     - DELAY
+     - RW
+     - 0
+     - Delay in samples.
+   * -
+     -
+     - 31
+     - KNOWN
+     - RW
+     - 0
+     - Alignment is known. A job without it runs the delay search.
+   * - 0x24
+     - CH_ALIGN_FRAC
+     - 15:0
+     - FRAC
+     - RW
+     - 0
+     - Fraction of a sample, unsigned Q0.16.
+   * - 0x28
+     - CH_ALIGN_GAIN_I
+     - 23:0
+     - GAIN_I
+     - RW
+     - 0
+     - Signed, in the observation unit format.
+   * - 0x2C
+     - CH_ALIGN_GAIN_Q
+     - 23:0
+     - GAIN_Q
+     - RW
+     - 0
+     - Signed, in the observation unit format.
+   * - 0x30
+     - CH_ALIGN_STEP
+     - 15:0
+     - STEP
+     - RW
+     - 0
+     - Unsigned Q2.14, as ILC_STEP.
+   * - 0x40
+     - CH_NMSE_LIVE_ERR
+     - 31:0
+     - NORM
+     - RO
+     - 0
+     - FP32.
+   * - 0x44
+     - CH_NMSE_LIVE_REF
+     - 31:0
+     - NORM
+     - RO
+     - 0
+     - FP32.
+   * - 0x48
+     - CH_NMSE_CAND_ERR
+     - 31:0
+     - NORM
+     - RO
+     - 0
+     - FP32.
+   * - 0x4C
+     - CH_NMSE_CAND_REF
+     - 31:0
+     - NORM
+     - RO
+     - 0
+     - FP32.
+   * - 0x80
+     - CH_BRANCH_CFG
+     - 3:0
+     - DELAY
+     - RW
+     - 0
+     - Delay m_k in samples.
+   * -
+     -
+     - 11:8
+     - LAG
+     - RW
+     - 0
+     - Lag g_k in samples. Refused when m_k + g_k > 15.
+   * - 0xC0
+     - CH_COEFF_MAP
+     - 3:0
+     - BRANCH
+     - RW
+     - 0
+     - Branch the coefficient feeds.
+   * -
+     -
+     - 6:4
+     - POWER
+     - RW
+     - 0
+     - Power p of the basis term ``|x|^(2p)``.
+   * -
+     -
+     - 7
+     - ENABLE
+     - RW
+     - 0
+     - Coefficient used.
+
+Chain register notes
+~~~~~~~~~~~~~~~~~~~~
+
+``CH_CTRL.DPD_EN`` reads 1 when the selection the chain settles on outside
+jobs is a bank. It follows a held enable or disable, then an armed one, then
+the live selection. The full rules of enable, disable and the banks are given
+in the bank manager description.
+
+``CH_PEAK_LIMIT`` takes effect at the actuator's limiter input and guard
+stage on the clock after the access completes, in the middle of traffic as
+well.
+
+The three counters saturate at 0xFFFFFFFF. A write clears the counter, and an
+event in the same clock is counted after the clear, so the counter then
+reads 1.
+
+The alignment registers hold the loop alignment that the observation unit
+measured for the chain, and software can preload them. Writing them while a
+job owns the chain is refused with ``ERR_OWNED_STORE``. ``KNOWN`` is cleared
+at reset only, and the observation unit sets or clears it with every
+measurement.
+
+The datapath configuration is ``CH_BRANCH_CFG`` and ``CH_COEFF_MAP``. A write
+to either is accepted only while the chain's live selection is bypass, no job
+owns the chain, no trial is in progress, no change is armed or pending at the
+actuator, and the actuator is not draining. An accepted write empties both
+banks of the chain and their theta, even when the value does not change. A
+``CH_BRANCH_CFG`` write with delay plus lag above 15 is refused, and so is a
+``CH_COEFF_MAP`` write that enables an entry whose branch is not below
+BRANCHES.
+
+``CH_CTRL.DISCARD`` empties the shadow bank and clears its owner and
+theta-valid flag. It is refused like an APB write into the shadow bank, and
+also while a job owns the chain.
+
+Theta window
+------------
+
+The theta window holds the coefficient set of each bank as FP32 words. The
+address of a word is
+
+``0x1000 + chain*0x200 + bank*0x100 + coefficient*8 + part*4``
+
+with ``part`` 0 for the real part and 1 for the imaginary part. Both banks can
+be read. A write goes only to the chain's shadow bank (``CH_STATUS.SHADOW``),
+and a write to the other bank is refused. A read of an empty bank returns
+zero. A read of a coefficient that was not written since the bank was last
+emptied returns an undefined value.
+
+Shadow LUT window
+-----------------
+
+The shadow LUT window reaches the LUT nodes of the chain's shadow bank. The
+address of node ``node`` of branch ``branch`` is
+
+``0x4000 + chain*0x1000 + branch*0x100 + node*4``
+
+and the word holds the node's I value in bits 31 to 16 and its Q value in
+bits 15 to 0, both signed Q3.13. A write goes to the shadow bank through the
+bank manager. A read returns the shadow bank's node, or zero while the shadow
+bank is empty.
+
+Capture window
+--------------
+
+The capture window shows 4096 samples of one capture memory at a time.
+``CAP_WINDOW_PAGE.MEM`` selects the memory and ``CAP_WINDOW_PAGE.PAGE``
+supplies bit 12 of the sample index. Sample ``n`` of the selected memory,
+with ``n`` from 0 to 8191, is at
+
+``0x8000 + (n mod 4096)*8 + part*4``
+
+with ``part`` 0 for I and 1 for Q, and ``PAGE`` equal to ``n >> 12``. A read
+returns the component sign-extended to 32 bits from its width in that memory
+(16 bits in REF, 18 in PLAY, 20 in OBS). Sample ``n`` is held in capture word
+``n >> 3`` at position ``n mod 8``, and position ``s`` of a word of sample
+width ``W`` occupies bits ``2W*s + 2W - 1`` to ``2W*s``, I in the upper
+half.
+
+Only REF can be written through the window, to load a reference ``yd`` for a
+later job. A write replaces the addressed component with bits 15 to 0 of
+``PWDATA``. Because the capture memory has no write mask, the register block
+reads the word, replaces the component and writes the word back. Every
+completed REF write is reported to the sequencer, which marks REF as loaded
+through APB.
+
+Wait states
+-----------
+
+``PREADY`` is low while ``i_rst_n`` is low. The first transfer may start on
+the first clock after reset.
+
+=====================  =====================================================
+Access                 Wait states
+=====================  =====================================================
+register               0
+theta write            0
+theta read             2
+LUT write              0
+LUT read               2
+capture read           grant wait + CAP_RD_LATENCY + 2, at most 14
+capture write (REF)    2 grant waits + CAP_RD_LATENCY + 3, at most 25
+=====================  =====================================================
+
+The capture request is raised on the clock after the first access clock. The
+grant wait counts the clocks from the request to its grant, so it is 0 when
+the request is granted at once. The capture memory grants a background client
+within 11 clocks of its request, so a grant wait is at most 10. A refused
+window write completes without wait states.
+
+Errors
+------
+
+A transfer answers ``PSLVERR`` with ``PREADY`` when its address is unmapped
+or its write is refused. A refused write changes nothing. Every write answered
+with ``PSLVERR`` is logged with the code below, the chain named by the address
+(0 for global registers and unmapped addresses) and the phase of the running
+job (``PHASE_IDLE`` when no job runs). A read answered with ``PSLVERR`` returns
+zero and is not logged.
+
+======================================================  ===================
+Write                                                   Code
+======================================================  ===================
+unmapped address                                        ERR_REFUSED_WRITE
+read-only register                                      ERR_REFUSED_WRITE
+field value out of range (listed with each register)    ERR_REFUSED_WRITE
+window write with ``PSTRB`` not 0xF                     ERR_REFUSED_WRITE
+``JOB_CMD`` other than ABORT while a job runs           ERR_BUSY
+``CH_CTRL.DPD_EN`` set with no committed bank           ERR_NO_COMMITTED
+datapath configuration while not allowed                ERR_REFUSED_WRITE
+alignment while a job owns the chain                    ERR_OWNED_STORE
+shadow LUT or theta into a bank owned by a job          ERR_OWNED_STORE
+shadow LUT or theta while the shadow window is closed   ERR_REFUSED_WRITE
+theta into the bank that is not the shadow bank         ERR_REFUSED_WRITE
+``CH_CTRL.DISCARD`` while a job owns the chain          ERR_OWNED_STORE
+capture window into PLAY or OBS                         ERR_REFUSED_WRITE
+capture window into REF while a job uses REF            ERR_OWNED_STORE
+======================================================  ===================
+
+When more than one rule applies, the first in the table decides the code.
+The shadow window is closed while a trial is in progress, while an enable or
+disable is armed, while the actuator has a change pending, and while it
+drains the pairs of the previous selection after a flip.
+
+Concurrent requests
+-------------------
+
+Requests can meet on one register, store or chain. The outcome of each case
+is fixed as follows.
+
+============================================  ==============================================================
+Case                                          Outcome
+============================================  ==============================================================
+job command while a job runs                  Refused with ``ERR_BUSY``, except ABORT, which the sequencer
+                                              takes and carries out at its next safe point. ABORT with no
+                                              job running is accepted and has no effect.
+job command and automatic job on one clock    The command runs and the automatic visit is skipped.
+job parameter write during a job              Accepted, used from the next job.
+DPD enable or disable while a job owns the    Accepted and held, ``CH_STATUS.HOLD`` set. A later write
+chain, a trial is in progress or a change is  replaces the held value. It is applied after the job has ended
+armed                                         and any rollback has been acknowledged, as the final
+                                              selection. A held enable that finds no committed bank is
+                                              dropped and logged with ``ERR_NO_COMMITTED``.
+APB write into a shadow bank a job owns       Refused with ``ERR_OWNED_STORE``.
+APB load in the shadow bank, then TRACK or    The job's claim of the shadow bank is refused, so the load is
+IDENTIFY                                      kept. The job ends with ``ERR_OWNED_STORE``. VERIFY adopts
+                                              the load, and ``CH_CTRL.DISCARD`` drops it.
+APB write while the shadow window is closed   Refused with ``ERR_REFUSED_WRITE``.
+datapath configuration during a job or with   Refused with ``ERR_REFUSED_WRITE``.
+DPD enabled
+peak limit write in mid-traffic               Takes effect at the limiter input and the guard stage on the
+                                              clock after the access. Pairs already past the limiter are
+                                              clipped by the guard stage and counted in
+                                              ``CH_GUARD_COUNT``.
+REF write while a job uses REF                Refused with ``ERR_OWNED_STORE``.
+APB theta access and job theta access on one  The APB access is served first and the job access is granted
+clock                                         on the next clock.
+alignment write and measurement on one clock  Cannot happen, because alignment writes are refused while a
+                                              job owns the chain.
+W1C write and interrupt event on one clock    The bit stays set.
+counter clear and event on one clock          The counter reads 1.
+log read and new entries on one clock         The read removes the oldest entry, and the new entries are
+                                              added behind it while room remains.
+several log entries on one clock              Added in this order: register block refusal, bank manager,
+                                              sequencer.
+============================================  ==============================================================
+
+Register block ports
+--------------------
+
+The register block (``ozk_regs``) hands the configuration to the units and
+takes their events. Besides the APB4 port, its connections to the other units
+are listed below. Per-chain ports are arrays indexed by chain.
+
+==================  =====  ==========================  ===============================================
+Port                Dir    Type                        Description
+==================  =====  ==========================  ===============================================
+o_ilc_cfg           out    ilc_cfg_t                   ``ILC_*`` fields
+o_cap_cfg           out    cap_cfg_t                   ``CAP_SETTLE`` to ``CAP_SLIP_COHERENCE``
+o_solver_cfg        out    solver_cfg_t                ``SOLVER_*`` and ``TRACK_MU``
+o_align             out    CHAINS x align_t            ``CH_ALIGN_*``
+o_margin            out    16                          ``MARGIN``
+o_strobe_timeout    out    32                          ``STROBE_TIMEOUT``, to every actuator
+o_timer_interval    out    32                          ``TIMER_INTERVAL``
+o_auto_track        out    1                           ``AUTO_CTRL.TRACK``
+o_auto_monitor      out    1                           ``AUTO_CTRL.MONITOR``
+o_auto_chains       out    CHAINS                      ``AUTO_CTRL.CHAINS``
+o_nmse_alarm        out    fp32_t                      ``NMSE_ALARM``
+o_peak_limit        out    CHAINS x mag_t              ``CH_PEAK_LIMIT``
+o_branch_cfg        out    CHAINS x BRANCHES           ``CH_BRANCH_CFG`` as ``branch_cfg_t``
+o_coeff_map         out    CHAINS x 32                 ``CH_COEFF_MAP`` as ``coeff_map_t``
+o_orx_sel           out    CHAIN_W                     steered chain, else ``CAP_CTRL.ORX_SELECT``
+o_job_cmd           out    job_cmd_t                   accepted ``JOB_CMD``, valid for one clock
+i_job_status        in     job_status_t                ``JOB_STATUS`` and ``JOB_CLOCKS`` fields
+i_log               in     log_entry_t                 log entry from the sequencer, one clock
+i_job_done          in     1                           sets ``IRQ_STATUS.JOB_DONE``
+i_job_error         in     1                           sets ``IRQ_STATUS.JOB_ERROR``
+i_nmse_alarm        in     1                           sets ``IRQ_STATUS.NMSE_ALARM``
+i_nmse              in     nmse_update_t               writes ``CH_NMSE_*`` of one chain
+i_align             in     align_update_t              writes ``CH_ALIGN_*`` of one chain
+i_orx_steer         in     orx_steer_t                 ORx steering by a running job
+i_ref_locked        in     1                           REF is used by a job, REF writes refused
+o_ref_written       out    1                           a REF word was written through the window
+i_lut_sat           in     CHAINS                      one saturated LUT entry, counted
+o_cap_req           out    cap_req_t                   capture client ``CLIENT_APB``
+i_cap_rsp           in     cap_rsp_t                   capture client response
+==================  =====  ==========================  ===============================================
+
+The actuator and bank manager connections (selection, drain, guard and
+timeout events, LUT read port, shadow writes, theta port, enable, discard and
+configuration requests, bank status and log entries) are described with
+those units.
