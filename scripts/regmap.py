@@ -1,4 +1,4 @@
-# private helper: register map data for the document tables and the C header
+# register map data for the C header
 G = []  # global registers: (offset, name, summary, fields)
 def reg(lst, off, name, summary, fields):
     lst.append((off, name, summary, fields))
