@@ -249,6 +249,11 @@ package ozk_pkg;
     logic [STEP_W-1:0] step;
   } align_t;
 
+  // normalized loop gain extremes of the first capture, unsigned Q4.12
+  localparam int LOOP_GAIN_W = 16;
+  localparam int LOOP_GAIN_FRAC_BITS = 12;
+  typedef logic [LOOP_GAIN_W-1:0] loop_gain_t;
+
   typedef struct packed {
     logic [15:0] settle;
     logic [31:0] watchdog;
@@ -445,6 +450,15 @@ package ozk_pkg;
 
   // clocks from the last pair of a repetition to its accept or reject decision
   localparam int CAP_DECIDE_DELAY = 12;
+
+  // bin fitter node sums, weights in 1/512 and 8,192 samples
+  localparam int BIN_ACC_W = 58;
+  typedef struct packed {
+    logic signed [BIN_ACC_W-1:0] re;
+    logic signed [BIN_ACC_W-1:0] im;
+    logic signed [BIN_ACC_W-1:0] power;
+  } bin_acc_t;
+  localparam int BIN_SLOPE_W = 16;
 
   // interrupt status bits
   localparam int IRQ_JOB_DONE = 0;

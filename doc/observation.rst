@@ -1,0 +1,426 @@
+Observation unit
+================
+
+The observation unit (``ozk_observation``) steers the shared observation
+receiver, takes captures into the capture memory and delivers the aligned and
+normalized observation to the ILC engine as the conditioned read stream. It
+contains the capture memory (``ozk_capture_mem``), so every other unit reaches
+REF, PLAY and OBS through one of its client ports.
+
+===================  ==========================================================
+Module               Function
+===================  ==========================================================
+``ozk_obs_steer``    ORx select and settle count
+``ozk_obs_capture``  capture controller, accumulation, repetition decisions
+``ozk_obs_blank``    blanking check of every 256-sample block
+``ozk_obs_cond``     conditioned read stream
+``ozk_obs_reader``   word reader with a 4-word buffer, used three times
+``ozk_farrow``       Farrow fractional delay
+``ozk_obs_gain``     multiplication by the complex gain c
+``ozk_word_pack``    pairs into capture words
+``ozk_capture_mem``  five one-port RAMs on a fixed slot schedule
+``ozk_ram_sp``       one-port RAM wrapper
+===================  ==========================================================
+
+Capture memory
+--------------
+
+Organization
+~~~~~~~~~~~~
+
+Each memory has 1,024 words of 8 samples, so it holds up to 8,192 samples.
+Sample ``n`` is in word ``n >> 3`` at position ``s = n mod 8``. Position ``s``
+of a word with sample width ``W`` occupies bits ``2W*s + 2W - 1`` to
+``2W*s``, with I in the upper half.
+
+=========  ============  ==========  =========  =====================================
+Memory     cap_mem_e     Word bits   Sample     Contents
+=========  ============  ==========  =========  =====================================
+REF        0             256         Q1.15      reference yd or live chain input x
+PLAY0      1             288         Q2.16      ILC signal u, first buffer
+PLAY1      2             288         Q2.16      ILC signal u, second buffer
+OBS0       3             320         20 bits    ORx sum, first bank
+OBS1       4             320         20 bits    ORx sum, second bank
+=========  ============  ==========  =========  =====================================
+
+An OBS sample is the sum of up to 64 ORx samples with the ORx LSB, so a
+single ORx sample at full scale reads 8192.
+
+Slot schedule
+~~~~~~~~~~~~~
+
+A free-running 2-bit slot counter (``o_slot``) gives every RAM one access per
+clock on a fixed schedule. Slots 0 to 2 are owned by one streaming client
+each, and slot 3 is shared by the background clients in round-robin order.
+A streaming client therefore gets exactly one word every 4 clocks, which is
+one pair per clock.
+
+=======  ==========================  ====================  ======================  =============
+Memory   Slot 0                      Slot 1                Slot 2                  Slot 3
+=======  ==========================  ====================  ======================  =============
+REF      playback read               capture write         conditioning read       background
+PLAY0/1  playback read               conditioning read     pass write              background
+OBS0/1   capture read (sum)          capture write         conditioning read       background
+=======  ==========================  ====================  ======================  =============
+
+The REF capture write arrives on ``CLIENT_CAPTURE_WR`` in a reference
+capture and on ``CLIENT_CAPTURE_RD`` in a live capture. A live capture writes
+REF and OBS in the same slot and reads no sum, so its REF write is carried by
+the idle read port. A request for a memory that its client has no slot in, or
+a read on a write slot, is a design error and is caught by an assertion.
+
+Client protocol
+~~~~~~~~~~~~~~~
+
+Every client has one port of ``cap_req_t`` in and ``cap_rsp_t`` out, indexed
+by ``cap_client_e``.
+
+* A client raises ``req`` with ``mem``, ``addr``, ``we`` and ``wdata`` and
+  holds all of them stable until ``gnt``.
+* ``gnt`` is a one-clock pulse on the clock of the memory's slot.
+* Read data is valid with ``rvalid`` exactly ``CAP_RD_LATENCY`` (2) clocks
+  after the ``gnt`` clock and only then. It comes straight from the RAM and
+  must be registered by the client before further logic.
+* A read granted after a write grant to the same address returns the new
+  data.
+
+``gnt`` is combinational from ``req`` and the slot counter. A streaming client
+must request one word ahead to keep its rate, because it can wait up to 3
+clocks for its slot. A background request is granted within 11 clocks of its
+first clock, since at most two other background clients are served before it.
+The RAM inputs are registered after the grant, so a client never drives a RAM
+directly.
+
+RAM wrapper
+~~~~~~~~~~~
+
+``ozk_ram_sp`` has one port. Read data appears one clock after an enabled
+read and is held until the next enabled access. A write returns the old word
+of the address. There is no write mask and no reset.
+
+In simulation the wrapper is a behavioral array. When ``SYNTHESIS`` is defined
+an array of more than 4,096 bits is built from ASAP7 fakeram macros, and a
+smaller one stays in flip-flops. The macro plan is chosen at elaboration. It
+tiles the depth with one macro depth and the width with whole macros of the
+widest shape of that depth plus one narrower shape for the remainder. Plans
+are compared by macro bits plus 2,048 bits per macro. A word select and a hold
+register follow the macros, because a fakeram output is not defined after a
+clock without an access.
+
+=======================  ==========================================
+Array                    Macros
+=======================  ==========================================
+REF, 1,024 x 256         4 fakeram7_256x256
+PLAY, 1,024 x 288        4 fakeram7_256x256 and 4 fakeram7_256x32
+OBS, 1,024 x 320         4 fakeram7_256x256 and 8 fakeram7_256x32
+=======================  ==========================================
+
+Steering
+--------
+
+``i_steer_req`` with ``i_steer_chain`` sets ``o_orx_sel``. ``o_steer_ready``
+is low after reset and rises ``CAP_SETTLE`` clocks after the first request. A
+request for another chain drops it for ``CAP_SETTLE`` clocks, and a request
+for the chain already selected changes nothing. ORx pairs are ignored while
+``o_steer_ready`` is low. A capture does not start
+while the receiver is settling, and a pair that arrives during settling
+counts as a valid gap.
+
+Captures
+--------
+
+A capture is started by ``i_cap_start`` with its mode, ``log2_n`` (10 to 13),
+``log2_l`` (0 to 6), chain and strobe flag. The settle count, watchdog and
+reject limit of ``i_cap_cfg`` and the delay of ``i_align`` are latched on the
+start clock. ``o_cap_busy`` rises on the clock after the start and falls when
+the capture has ended and its last memory request is granted.
+
+ORx samples arrive at 14 bits, and in the Small-cell build the top places the
+10-bit samples in the upper bits. The ORx pairs, the chain tap, the playback
+position and ``o_steer_ready`` are
+registered once on entry, so an ORx pair and the playback index of the same
+clock stay together. The ``o_rep`` outputs show a pair one clock after it
+arrived.
+
+Reference capture
+~~~~~~~~~~~~~~~~~
+
+The chain input x of the named chain is written into REF from sample 0. The
+capture starts at the next valid tap pair, or at the next valid pair with its
+slot strobe when the strobe flag is set, and takes N/2 consecutive pairs. A
+pair that is not valid is written as zero. ``o_cap_done`` follows the grant of
+the last word.
+
+Averaged capture
+~~~~~~~~~~~~~~~~
+
+ORx is accumulated into OBS over L accepted repetitions, locked to the
+playback. The OBS index of an ORx pair is the playback index
+(``i_play_index``) on the clock the pair arrives. A repetition starts on a
+clock where all of the following hold:
+
+* ``i_play_valid`` is high and ``i_play_index`` is a multiple of 8.
+* The pair arrives at least ``CAP_SETTLE`` clocks after the last pair that
+  came with ``i_play_new``.
+* ``o_steer_ready`` is high.
+* At least 16 clocks (``CAP_GAP_WORDS`` words) have passed since the last
+  pair of the previous repetition.
+
+A repetition takes N consecutive indices from its start index and wraps
+modulo N, so every index is written once. Each repetition reads the committed
+sum word from bank ``o_obs_bank`` and writes sum plus sample into the other
+bank. The first accepted repetition of a capture writes the samples alone. An
+accepted repetition flips ``o_obs_bank``, and a rejected one leaves it, so the
+committed sum only ever holds accepted repetitions. ``o_cap_done`` is raised
+14 clocks after the last pair of the L-th accepted repetition arrives. With
+playback running without a break and no rejections, a capture takes
+``L * (N/2 + 16) - 3`` clocks from its first pair to done.
+
+Word timing is fixed relative to the clock T on which ``o_rep`` shows the
+first pair of a word. The sum is requested at T + 1 and returns by T + 6, the add is at T + 7 and the
+write is requested at T + 8 and granted by T + 11.
+
+Live capture
+~~~~~~~~~~~~
+
+x is written into REF and ORx into the non-committed OBS bank in one shot of
+N samples each. REF starts at the next valid tap pair (or strobe). OBS index
+0 holds the ORx sample that arrived D samples after REF sample 0, with D the
+integer delay of ``i_align``. An odd D is handled by pairing lane 1 of one ORx
+pair with lane 0 of the next. The conditioned read stream then reads live
+captures with offset zero. An accepted shot flips ``o_obs_bank`` and ends the
+capture. A rejected shot is retaken from the next start condition, no earlier
+than 16 clocks after the last ORx pair of the rejected one.
+
+Repetition decision
+~~~~~~~~~~~~~~~~~~~
+
+Every repetition, and every live shot, is accepted or rejected on the
+``o_rep_decide`` clock, ``CAP_DECIDE_DELAY`` (12) clocks after ``o_rep_last``.
+Its last OBS write is done by then and the next repetition cannot start before
+16 clocks, so the next one always reads a committed sum that includes the
+decision. A repetition is rejected when any reason below was flagged during it.
+
+==============  ===============================================================
+Reason          Flagged when
+==============  ===============================================================
+overrange       an ORx pair of the repetition has an overrange bit set
+valid gap       an ORx pair is not valid, the playback is not valid, does not
+                show the expected index or starts a new signal, or in a live
+                shot a tap pair is not valid
+blanking        the mean power of a 256-sample block of the repetition is
+                below ``CAP_BLANK_THRESHOLD`` (in ORx LSB squared)
+slip            raised on ``i_rep_reject`` by the slip check
+==============  ===============================================================
+
+External checks see the repetition on ``o_rep``, ``o_rep_index``,
+``o_rep_first`` and ``o_rep_last`` and raise their reasons on
+``i_rep_reject`` at the latest on the ``o_rep_decide`` clock. The bits are
+held by the check, and are ORed with the reasons found inside the unit.
+
+A rejected repetition is counted once, under the lowest reason code it has.
+The four counters (``o_reject_count``) saturate at 255 and are cleared when a
+capture starts.
+
+Errors
+~~~~~~
+
+=====================  ==============================================================
+Code                   Condition
+=====================  ==============================================================
+``ERR_CAP_REJECTS``    more repetitions rejected than ``CAP_REJECT_LIMIT`` in the capture
+``ERR_CAP_WATCHDOG``   ``CAP_WATCHDOG`` clocks have passed since the start clock
+=====================  ==============================================================
+
+``o_cap_fail`` pulses with the code on ``o_cap_err``, and ``o_cap_reason``
+holds the commonest reason (the lowest code on a tie). The rejection failure
+comes 2 clocks after the decision that exceeded the limit. The watchdog counts
+in every state, so a capture that has not ended before raises ``o_cap_fail``
+exactly ``CAP_WATCHDOG + 2`` clocks after the ``i_cap_start`` clock.
+``i_cap_abort`` ends a capture without done or fail.
+
+Conditioned read stream
+-----------------------
+
+``i_cond_start`` starts one pass over N samples. The PLAY buffer, N, L, the
+mode and the alignment (D, fraction, c) are latched on the start clock. The
+stream reads REF (slot 2), the named PLAY buffer (slot 1) and the committed
+OBS bank (slot 2) through three word readers. Output starts once the filter
+taps are computed and every reader holds two words. The first pair appears 54
+clocks after the ``i_cond_start`` clock, and the stream then gives one pair
+per clock without a pause. The fields of ``cond_stream_t`` are listed below.
+
+============  ==========================================================
+Field         Contents
+============  ==========================================================
+valid         high for the N/2 pairs of the pass
+first         pair with index 0
+last          pair with index N - 2
+index         sample index of lane 0
+use_sample    per lane, low where the filter window leaves a live capture
+ref_pair      REF sample shifted left by one (Q2.16)
+play_pair     PLAY sample (Q2.16)
+obs_pair      y_norm (Q2.16)
+============  ==========================================================
+
+For output sample i the observation is
+
+``y_norm(i) = c * F(i + D + mu) / L``
+
+where ``F`` interpolates the OBS samples, ``mu`` is the fraction
+(``align_t.frac``, Q0.16) and D is taken modulo N. In a live pass D is zero
+because the capture applied it. The gain c is ``align_t.gain_i`` and
+``gain_q``, signed Q6.18.
+
+Datapath
+~~~~~~~~
+
+#. The OBS sum is scaled by ``(S * 8 + L/2) >> log2(L)`` into a 17-bit sample
+   with three bits below the ORx LSB, so 1.0 is 65536.
+#. The Farrow filter has six taps at offsets -2 to 3 and a cubic in the
+   fraction. Its coefficients are a least-squares fit over ``|f| <= 0.17``
+   of the sample rate, generated by ``scripts/gen_farrow_table.py`` into
+   ``ozk_farrow_pkg``. The taps are evaluated once per pass by Horner's rule
+   with 13 bits of the fraction and rounded to Q2.13.
+#. The filter output is rounded to Q2.16 and saturated.
+#. c is cut to a 14-bit mantissa and a shift on the start clock. The complex
+   product is rounded to Q2.16 and saturated.
+
+In an averaged pass the OBS samples are read circularly from ``D - 2``, so
+the window is complete for every sample. In a live pass samples 0 and 1 and
+the last three samples do not have a full window, and their ``use_sample``
+bit is low.
+
+Each multiplier in the stream is at most 17 x 15 or 18 x 14 bits. From the
+OBS word to ``obs_pair`` the path has 10 register stages, and REF and PLAY
+are delayed to match.
+
+Alignment accuracy
+~~~~~~~~~~~~~~~~~~
+
+The alignment error of the whole stream must stay below -50 dB NMSE over the
+occupied band (200 MHz at 614.4 Msps). The filter alone, with its quantized
+coefficients, reaches -73.9 dB for the worst fraction over ``|f| <= 100`` MHz.
+Six taps are used because the best four-tap cubic reaches only -53 dB, which
+leaves no room for the delay estimate and the ORx noise.
+
+Ports
+-----
+
+ozk_observation
+~~~~~~~~~~~~~~~
+
+``CHAINS`` sets the number of chain taps.
+
+=====================  ===  =======================================  ==============================================
+Port                   Dir  Type                                     Description
+=====================  ===  =======================================  ==============================================
+i_clk, i_rst_n         in   logic                                    clock, synchronous reset (active low)
+i_cap_cfg              in   cap_cfg_t                                settle, watchdog, reject limit, blank threshold
+i_align                in   align_t                                  alignment of the chain being worked
+i_orx                  in   orx_stream_t                             ORx pairs, 14 bits, after the port
+i_tap                  in   tap_stream_t [CHAINS]                    chain input taps of all chains
+i_steer_req            in   logic                                    steer request
+i_steer_chain          in   [CHAIN_W-1:0]                            chain to steer to
+o_orx_sel              out  [CHAIN_W-1:0]                            chain routed to the receiver
+o_steer_ready          out  logic                                    receiver settled
+i_play_index           in   [CAP_INDEX_W-1:0]                        playback index of the pair entering the actuators
+i_play_valid           in   logic                                    playback pair valid
+i_play_new             in   logic                                    playback starts its current signal
+i_cap_start            in   logic                                    capture start pulse
+i_cap_abort            in   logic                                    capture abort pulse
+i_cap_mode             in   cap_mode_e                               reference, averaged or live
+i_cap_log2_n           in   [3:0]                                    log2 N, 10 to 13
+i_cap_log2_l           in   [2:0]                                    log2 L, 0 to 6
+i_cap_chain            in   [CHAIN_W-1:0]                            chain whose tap is captured
+i_cap_use_strobe       in   logic                                    start REF at a slot strobe
+o_cap_busy             out  logic                                    capture in progress
+o_cap_done             out  logic                                    capture done, one clock
+o_cap_fail             out  logic                                    capture failed, one clock
+o_cap_err              out  err_e                                    failure code
+o_cap_reason           out  reject_e                                 commonest reject reason
+o_reject_count         out  [REJECT_REASONS][REJECT_COUNT_W]         rejects per reason in this capture
+o_obs_bank             out  logic                                    committed OBS bank
+o_rep                  out  orx_stream_t                             ORx pair of the repetition, valid inside it
+o_rep_index            out  [CAP_INDEX_W-1:0]                        OBS index of that pair
+o_rep_first            out  logic                                    first pair of a repetition
+o_rep_last             out  logic                                    last pair of a repetition
+o_rep_decide           out  logic                                    decision clock
+i_rep_reject           in   [REJECT_REASONS-1:0]                     reasons from external checks
+i_cond_start           in   logic                                    read stream start pulse
+i_cond_play_buffer     in   cap_mem_e                                PLAY0 or PLAY1
+i_cond_log2_n          in   [3:0]                                    log2 N
+i_cond_mode            in   cap_mode_e                               averaged or live
+i_cond_log2_l          in   [2:0]                                    log2 L of the capture read
+o_cond                 out  cond_stream_t                            conditioned read stream
+o_cond_busy            out  logic                                    read stream in progress
+i_cap_play_req         in   cap_req_t                                playback client
+o_cap_play_rsp         out  cap_rsp_t
+i_cap_pass_req         in   cap_req_t                                pass write client
+o_cap_pass_rsp         out  cap_rsp_t
+i_cap_apb_req          in   cap_req_t                                APB client
+o_cap_apb_rsp          out  cap_rsp_t
+i_cap_search_req       in   cap_req_t                                delay search client
+o_cap_search_rsp       out  cap_rsp_t
+i_cap_corr_req         in   cap_req_t                                correlator client
+o_cap_corr_rsp         out  cap_rsp_t
+o_slot                 out  [1:0]                                    slot counter
+=====================  ===  =======================================  ==============================================
+
+ozk_capture_mem
+~~~~~~~~~~~~~~~
+
+=========  ===  ================================  ================================
+Port       Dir  Type                              Description
+=========  ===  ================================  ================================
+i_clk      in   logic                             clock
+i_rst_n    in   logic                             synchronous reset, active low
+i_req      in   cap_req_t [CAP_CLIENTS]           requests, indexed by cap_client_e
+o_rsp      out  cap_rsp_t [CAP_CLIENTS]           responses, indexed by cap_client_e
+o_slot     out  [1:0]                             slot counter
+=========  ===  ================================  ================================
+
+ozk_ram_sp
+~~~~~~~~~~
+
+Parameters ``DEPTH`` (default 1024) and ``WIDTH`` (default 32).
+
+=========  ===  ======================  ================================
+Port       Dir  Width                   Description
+=========  ===  ======================  ================================
+i_clk      in   1                       clock
+i_en       in   1                       access enable
+i_we       in   1                       write
+i_addr     in   $clog2(DEPTH)           word address
+i_wdata    in   WIDTH                   write data
+o_rdata    out  WIDTH                   read data, one clock after a read
+=========  ===  ======================  ================================
+
+Verification
+------------
+
+The unit test (``make test-observation_unit``) drives the unit from a Python
+model in ``dv/tb/observation``. Expected values come from the model, and the
+simulation supplies only the observed values. Every grant, request and read
+of every client is logged and checked against the slot map, the read latency,
+the contents of a memory model and the 11-clock background bound.
+The RAM wrapper is tested on its macro tiling by ``make test-observation_ram``
+with behavioral stand-ins for the fakeram macros, which scramble their output
+on every clock without an access.
+
+==================  =========================================================  ==============================
+Case                Stimulus                                                   Result
+==================  =========================================================  ==============================
+slots               random traffic on the five outside clients, 6,000 clocks   6,605 grants, worst wait 11
+averaged            N = 1,024, L = 4, four slot phases, overrange on the last  1,024 sums exact in each phase
+                    pair of a repetition, a valid gap, a slip reason
+reject limit        overrange in every repetition, limit 2                     ERR_CAP_REJECTS on time
+blanking            one blanked 256-sample block, one straddling two blocks    first rejected, second kept
+watchdog            playback stops, CAP_WATCHDOG = 1,500                       ERR_CAP_WATCHDOG on time
+reference           N = 8,192, slot strobe start, invalid pairs                8,192 REF samples exact
+live retake         tap gap in the first shot                                  retaken, REF and OBS exact
+abort               abort during an averaged capture                           no done or fail
+averaged stream     N = 4,096, L = 4, D = 11, fraction 0.6, ORx noise          alignment NMSE -66.7 dB
+live stream         N = 2,048, D = 37, fraction 0.3                            alignment NMSE -71.5 dB
+RAM wrapper         1,024 x 288 and 600 x 64 on macro models, 40,000 clocks    77,579 reads exact
+==================  =========================================================  ==============================

@@ -1,0 +1,811 @@
+#!/usr/bin/env python3
+"""Observation unit test against a Python model of the capture rules and the alignment."""
+import argparse
+import pathlib
+import subprocess
+import sys
+
+import numpy as np
+
+SAMPLES_PER_WORD = 8
+REF_W, PLAY_W, OBS_W = 16, 18, 20
+MEM_WIDTH = {0: REF_W, 1: PLAY_W, 2: PLAY_W, 3: OBS_W, 4: OBS_W}
+ORX_FULL = 8192
+REF_FULL = 32768
+GAIN_ONE = 1 << 18
+GAP_CLOCKS = 16
+DECIDE_DELAY = 12
+READ_LATENCY = 2
+BACKGROUND = {7, 8, 9}
+ERR_CAP_REJECTS, ERR_CAP_WATCHDOG = 5, 6
+OVERRANGE, GAP, BLANKING, SLIP = range(4)
+SAMPLE_RATE = 614.4e6
+BAND_EDGE = 100e6
+ALIGN_LIMIT_DB = -50.0
+COND_START_LATENCY = 54
+FARROW_OFFSETS = np.arange(-2, 4)
+
+# slot owners: (memory, slot) -> set of (client, write)
+SLOT_MAP = {}
+for mem in range(5):
+    for client in BACKGROUND:
+        SLOT_MAP.setdefault((mem, 3), set()).update({(client, 0), (client, 1)})
+SLOT_MAP[(0, 0)] = {(0, 0)}
+SLOT_MAP[(0, 1)] = {(2, 1), (1, 1)}
+SLOT_MAP[(0, 2)] = {(3, 0)}
+for mem in (1, 2):
+    SLOT_MAP[(mem, 0)] = {(0, 0)}
+    SLOT_MAP[(mem, 1)] = {(4, 0)}
+    SLOT_MAP[(mem, 2)] = {(6, 1)}
+for mem in (3, 4):
+    SLOT_MAP[(mem, 0)] = {(1, 0)}
+    SLOT_MAP[(mem, 1)] = {(2, 1)}
+    SLOT_MAP[(mem, 2)] = {(5, 0)}
+
+
+FIGURES = {}
+
+
+class Failure(Exception):
+    pass
+
+
+def check(condition, message):
+    if not condition:
+        raise Failure(message)
+
+
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+# signals
+
+def band_limited(period, rng, level=0.3):
+    """Periodic complex signal, flat over |f| <= BAND_EDGE, rms `level`."""
+    spectrum = np.zeros(period, complex)
+    bins = int(np.floor(BAND_EDGE / SAMPLE_RATE * period))
+    index = np.r_[0:bins + 1, period - bins:period]
+    spectrum[index] = rng.standard_normal(len(index)) + 1j * rng.standard_normal(len(index))
+    signal = np.fft.ifft(spectrum)
+    return signal * level / np.sqrt(np.mean(np.abs(signal) ** 2))
+
+
+def delayed(signal, delay):
+    """Periodic signal evaluated at n - delay, exact for a band-limited signal."""
+    period = len(signal)
+    freq = np.fft.fftfreq(period)
+    return np.fft.ifft(np.fft.fft(signal) * np.exp(-2j * np.pi * freq * delay))
+
+
+def quantize(values, full, bits):
+    limit = (1 << (bits - 1)) - 1
+    i = np.clip(np.round(values.real * full), -limit - 1, limit).astype(np.int64)
+    q = np.clip(np.round(values.imag * full), -limit - 1, limit).astype(np.int64)
+    return i, q
+
+
+# stimulus
+
+class Stimulus:
+    def __init__(self, clocks):
+        self.clocks = clocks
+        self.play_valid = np.zeros(clocks, int)
+        self.play_new = np.zeros(clocks, int)
+        self.play_index = np.zeros(clocks, int)
+        self.orx_valid = np.zeros(clocks, int)
+        self.orx_over = np.zeros(clocks, int)
+        self.orx = np.zeros((clocks, 2, 2), int)  # clock, lane, (I, Q)
+        self.tap_valid = np.zeros(clocks, int)
+        self.tap_slot = np.zeros(clocks, int)
+        self.tap = np.zeros((clocks, 2, 2), int)
+
+    def write(self, path):
+        lines = []
+        mask14, mask16 = (1 << 14) - 1, (1 << 16) - 1
+        for t in range(self.clocks):
+            orx = 0
+            for lane in (1, 0):
+                orx = (orx << 14) | (int(self.orx[t, lane, 0]) & mask14)
+                orx = (orx << 14) | (int(self.orx[t, lane, 1]) & mask14)
+            tap = 0
+            for lane in (1, 0):
+                tap = (tap << 16) | (int(self.tap[t, lane, 0]) & mask16)
+                tap = (tap << 16) | (int(self.tap[t, lane, 1]) & mask16)
+            word = (int(self.play_valid[t]) << 139) | (int(self.play_new[t]) << 138) \
+                | ((int(self.play_index[t]) & 0x1FFF) << 125) | (int(self.orx_valid[t]) << 124) \
+                | ((int(self.orx_over[t]) & 3) << 122) | (orx << 66) | (int(self.tap_valid[t]) << 65) \
+                | (int(self.tap_slot[t]) << 64) | tap
+            lines.append(f"{word:036x}")
+        pathlib.Path(path).write_text("\n".join(lines) + "\n")
+
+
+def pack_word(samples_i, samples_q, width):
+    word = 0
+    mask = (1 << width) - 1
+    for s in reversed(range(SAMPLES_PER_WORD)):
+        word = (word << (2 * width)) | ((int(samples_i[s]) & mask) << width) | (int(samples_q[s]) & mask)
+    return word
+
+
+def unpack_word(word, width):
+    out_i, out_q = [], []
+    for s in range(SAMPLES_PER_WORD):
+        field = word >> (2 * width * s)
+        out_i.append(signed(field >> width, width))
+        out_q.append(signed(field, width))
+    return out_i, out_q
+
+
+def write_preload(path, entries):
+    lines = [f"{(mem << 330) | (addr << 320) | data:084x}" for mem, addr, data in entries]
+    pathlib.Path(path).write_text("\n".join(lines) + "\n")
+
+
+# simulation and logs
+
+def run_sim(sim, workdir, test, args):
+    plusargs = [f"+dir={workdir}", f"+test={test}"] + [f"+{k}={v}" for k, v in args.items()]
+    result = subprocess.run([sim] + plusargs, cwd=workdir, capture_output=True, text=True, timeout=1200)
+    (workdir / "sim.log").write_text(result.stdout + result.stderr)
+    check(result.returncode == 0, f"simulation exited with {result.returncode}, see {workdir}/sim.log")
+    text = result.stdout + result.stderr
+    check("Assertion failed" not in text and "%Error" not in text, f"assertion or error in {workdir}/sim.log")
+
+
+def read_events(workdir):
+    events = {"done": [], "fail": [], "decide": [], "first": [], "base": None, "end": None,
+              "cond_start": None}
+    for line in (workdir / "events.txt").read_text().split("\n"):
+        fields = line.split()
+        if not fields:
+            continue
+        values = [int(v) for v in fields[1:]]
+        if fields[0] in ("base", "cond_start"):
+            events[fields[0]] = values[0]
+        elif fields[0] == "end":
+            events["end"] = values
+        else:
+            events[fields[0]].append(values)
+    check(events["end"] is not None, "simulation did not reach its end")
+    return events
+
+
+def read_dump(workdir, words):
+    memories = {mem: {} for mem in range(5)}
+    for line in (workdir / "dump.txt").read_text().split("\n"):
+        fields = line.split()
+        if fields:
+            memories[int(fields[0])][int(fields[1])] = int(fields[2], 16)
+    for mem in range(5):
+        check(len(memories[mem]) == words, f"dump of memory {mem} incomplete")
+    return memories
+
+
+def memory_samples(memories, mem, count):
+    width = MEM_WIDTH[mem]
+    out_i, out_q = [], []
+    for word in range(count // SAMPLES_PER_WORD):
+        i, q = unpack_word(memories[mem][word], width)
+        out_i += i
+        out_q += q
+    return np.array(out_i), np.array(out_q)
+
+
+def check_grants(workdir):
+    """Slot map, one access per memory and clock, read latency and data, background wait."""
+    contents = {}
+    pending_reads = {}
+    first_request = {}
+    per_clock = {}
+    worst_wait = 0
+    grants = reads = 0
+    for line in (workdir / "grants.txt").read_text().split("\n"):
+        fields = line.split()
+        if not fields:
+            continue
+        kind = fields[0]
+        clock, client = int(fields[1]), int(fields[2])
+        if kind == "Q":
+            first_request[client] = clock
+        elif kind == "G":
+            slot, mem, write, addr = (int(v) for v in fields[3:7])
+            grants += 1
+            check(slot == clock % 4, f"slot counter {slot} at clock {clock}")
+            check((client, write) in SLOT_MAP.get((mem, slot), set()),
+                  f"client {client} {'write' if write else 'read'} of memory {mem} in slot {slot}")
+            check((clock, mem) not in per_clock, f"two accesses to memory {mem} at clock {clock}")
+            per_clock[(clock, mem)] = client
+            if client in BACKGROUND and client in first_request:
+                worst_wait = max(worst_wait, clock - first_request.pop(client))
+            if write:
+                contents[(mem, addr)] = int(fields[7], 16) & ((1 << (16 * MEM_WIDTH[mem])) - 1)
+            else:
+                pending_reads.setdefault(client, [])
+                pending_reads[client].append((clock + READ_LATENCY, mem, addr, contents.get((mem, addr))))
+        elif kind == "R":
+            reads += 1
+            check(pending_reads.get(client), f"rvalid without a read for client {client} at {clock}")
+            due, mem, addr, expected = pending_reads[client].pop(0)
+            check(due == clock, f"read data for client {client} at {clock}, expected at {due}")
+            if expected is not None:
+                check(int(fields[3], 16) == expected,
+                      f"read data of memory {mem} word {addr} at clock {clock} differs from the last write")
+    for client, queue in pending_reads.items():
+        check(not queue, f"client {client} is missing read data")
+    check(worst_wait <= 11, f"background wait of {worst_wait} clocks")
+    FIGURES["worst background wait"] = max(FIGURES.get("worst background wait", 0), worst_wait)
+    return grants, reads, worst_wait
+
+
+# capture model
+
+def age_at(stim, t):
+    news = np.nonzero(stim.play_new[:t + 1])[0]
+    return t - news[-1] if len(news) else 1 << 16
+
+
+def model_averaged(stim, cap_at, n, l_reps, settle, limit, blank, reject_at):
+    """Capture rules of the averaged mode, on the stimulus clocks."""
+    pairs = n // 2
+    sums = np.zeros((n, 2), np.int64)
+    counts = [0, 0, 0, 0]
+    total = 0
+    accepted = 0
+    t = cap_at
+    reps = []
+    result = None
+    while result is None:
+        while t + pairs <= stim.clocks:
+            if (stim.play_valid[t] and stim.play_index[t] % 8 == 0 and age_at(stim, t) >= settle):
+                break
+            t += 1
+        if t + pairs > stim.clocks:
+            return reps, sums, counts, None
+        span = range(t, t + pairs)
+        reasons = set()
+        start_index = stim.play_index[t] % n
+        power = []
+        for k, clock in enumerate(span):
+            if stim.orx_over[clock]:
+                reasons.add(OVERRANGE)
+            if (not stim.orx_valid[clock] or not stim.play_valid[clock] or (k and stim.play_new[clock])
+                    or stim.play_index[clock] % n != (start_index + 2 * k) % n):
+                reasons.add(GAP)
+            power.append(np.sum(stim.orx[clock].astype(np.int64) ** 2))
+        for block in range(0, pairs, 128):
+            if sum(power[block:block + 128]) >> 8 < blank:
+                reasons.add(BLANKING)
+        last = t + pairs - 1
+        decide = last + 1 + DECIDE_DELAY
+        if reject_at is not None and reject_at <= decide and not any(
+                r["decide"] >= reject_at for r in reps):
+            reasons.add(SLIP)
+        rep = {"first": t, "last": last, "decide": decide, "start_index": start_index,
+               "reasons": sorted(reasons)}
+        reps.append(rep)
+        if not reasons:
+            for k, clock in enumerate(span):
+                index = (start_index + 2 * k) % n
+                sums[index] += stim.orx[clock, 0]
+                sums[index + 1] += stim.orx[clock, 1]
+            accepted += 1
+            if accepted == l_reps:
+                result = ("done", decide + 1)
+        else:
+            counts[min(reasons)] = min(counts[min(reasons)] + 1, 255)
+            total += 1
+            if total > limit:
+                result = ("fail", decide + 2, ERR_CAP_REJECTS, int(np.argmax(counts)))
+        t = last + 1 + GAP_CLOCKS
+    return reps, sums, counts, result
+
+
+def model_live_start(stim, cap_at, strobe):
+    t = cap_at
+    while not (stim.tap_valid[t] and (stim.tap_slot[t] or not strobe)):
+        t += 1
+    return t
+
+
+def live_samples(stim, t0, n, delay):
+    """REF and OBS contents of a live shot from the sample-level definition."""
+    x = np.zeros((stim.clocks * 2, 2), int)
+    y = np.zeros((stim.clocks * 2, 2), int)
+    for lane in (0, 1):
+        x[lane::2] = stim.tap[:, lane] * stim.tap_valid[:, None]
+        y[lane::2] = stim.orx[:, lane]
+    ref = x[2 * t0:2 * t0 + n]
+    obs = y[2 * t0 + delay:2 * t0 + delay + n]
+    return ref, obs
+
+
+# tests
+
+def test_slots(sim, workdir, rng):
+    run_sim(sim, workdir, "slots", {"random": 6000, "clocks": 0, "dump": 0})
+    grants, reads, wait = check_grants(workdir)
+    check(grants > 4000, f"only {grants} grants")
+    return f"slots: {grants} grants, {reads} reads checked, worst background wait {wait}"
+
+
+def playback_stimulus(stim, n, start, index0=0):
+    for t in range(start, stim.clocks):
+        stim.play_valid[t] = 1
+        stim.play_index[t] = (index0 + 2 * (t - start)) % n
+    stim.play_new[start] = 1
+
+
+def orx_from_playback(stim, signal, gain, delay, rng, noise_lsb):
+    """ORx sample at playback index i is gain * signal(i - delay) plus noise."""
+    n = len(signal)
+    plant = gain * delayed(signal, delay)
+    for t in range(stim.clocks):
+        if not stim.play_valid[t]:
+            continue
+        for lane in (0, 1):
+            value = plant[(stim.play_index[t] + lane) % n]
+            value += noise_lsb / ORX_FULL * (rng.standard_normal() + 1j * rng.standard_normal()) / np.sqrt(2)
+            i, q = quantize(np.array([value]), ORX_FULL, 14)
+            stim.orx[t, lane] = (i[0], q[0])
+        stim.orx_valid[t] = 1
+
+
+def compare_obs(memories, bank, sums, n, label):
+    got_i, got_q = memory_samples(memories, 3 + bank, n)
+    bad = np.nonzero((got_i != sums[:, 0]) | (got_q != sums[:, 1]))[0]
+    check(len(bad) == 0, f"{label}: {len(bad)} OBS samples differ, first at index {bad[:4]}"
+          f" got {got_i[bad[:1]]},{got_q[bad[:1]]} expected {sums[bad[:1]]}")
+
+
+def test_averaged(sim, workdir, rng):
+    """All four phases of the playback words against the slot counter."""
+    for phase in range(4):
+        sub = workdir / f"phase{phase}"
+        sub.mkdir(parents=True, exist_ok=True)
+        line = averaged_phase(sim, sub, rng, 5 + phase)
+    return f"averaged, 4 slot phases: {line}"
+
+
+def averaged_phase(sim, workdir, rng, play_start):
+    log2_n, log2_l = 10, 2
+    n, l_reps = 1 << log2_n, 1 << log2_l
+    settle, limit = 40, 8
+    clocks = 7 * (n // 2 + GAP_CLOCKS) + 400
+    stim = Stimulus(clocks)
+    playback_stimulus(stim, n, start=play_start, index0=0)
+    signal = band_limited(n, rng)
+    orx_from_playback(stim, signal, 0.7 * np.exp(0.4j), 9.25, rng, noise_lsb=3.0)
+    cap_at = 20
+
+    # faults placed by the model's schedule: rep 1 last pair overrange, rep 3 ORx gap,
+    # slip reason before rep 4 decides, overrange inside gaps that must not count
+    reps, _, _, _ = model_averaged(stim, cap_at, n, 99, settle, 255, 0, None)
+    stim.orx_over[reps[1]["last"]] = 2
+    stim.orx_valid[reps[3]["first"] + 77] = 0
+    stim.orx_over[reps[0]["last"] + 1] = 1
+    stim.orx_over[reps[2]["first"] - 1] = 3
+    reject_at = reps[4]["first"] + 10
+    reps, sums, counts, result = model_averaged(stim, cap_at, n, l_reps, settle, limit, 0, reject_at)
+    check(result is not None and result[0] == "done", "model does not finish the capture")
+    stim.write(workdir / "stim.hex")
+
+    run_sim(sim, workdir, "averaged", {
+        "log2_n": log2_n, "log2_l": log2_l, "mode": 1, "clocks": clocks, "cap_at": cap_at,
+        "settle": settle, "watchdog": 100000, "limit": limit, "blank": 0, "chain": 1,
+        "reject_at": reject_at, "dump": n // 8})
+    events = read_events(workdir)
+    base = events["base"]
+    firsts = [c - base for c, _ in events["first"]]
+    check(firsts == [r["first"] + 1 for r in reps],
+          f"repetition starts {firsts[:8]} expected {[r['first'] + 1 for r in reps][:8]}")
+    decides = [d[0] - base for d in events["decide"]]
+    check(decides == [r["decide"] for r in reps], f"decisions {decides} expected {[r['decide'] for r in reps]}")
+    check(len(events["done"]) == 1 and not events["fail"], f"done {events['done']} fail {events['fail']}")
+    check(events["done"][0][0] - base == result[1], f"done at {events['done'][0][0] - base}, expected {result[1]}")
+    last = events["decide"][-1]
+    check(last[1:5] == counts, f"reject counts {last[1:5]} expected {counts}")
+    memories = read_dump(workdir, n // 8)
+    bank = events["end"][1]
+    check(bank == events["done"][0][1], "committed bank moved after done")
+    compare_obs(memories, bank, sums, n, "averaged")
+    grants, _, _ = check_grants(workdir)
+    accepted = sum(1 for r in reps if not r["reasons"])
+    return (f"N={n} L={l_reps}, {len(reps)} repetitions, {accepted} accepted, rejects {counts},"
+            f" {n} sums exact")
+
+
+def test_reject_limit(sim, workdir, rng):
+    log2_n = 10
+    n = 1 << log2_n
+    settle, limit = 10, 2
+    clocks = 5 * (n // 2 + GAP_CLOCKS) + 300
+    stim = Stimulus(clocks)
+    playback_stimulus(stim, n, start=3, index0=8)
+    orx_from_playback(stim, band_limited(n, rng), 0.5, 3.0, rng, 1.0)
+    for t in range(0, clocks, 97):
+        stim.orx_over[t] = 1
+    cap_at = 4
+    reps, _, counts, result = model_averaged(stim, cap_at, n, 4, settle, limit, 0, None)
+    check(result is not None and result[0] == "fail", "model expects no failure")
+    stim.write(workdir / "stim.hex")
+    run_sim(sim, workdir, "reject_limit", {
+        "log2_n": log2_n, "log2_l": 2, "mode": 1, "clocks": clocks, "cap_at": cap_at, "settle": settle,
+        "watchdog": 100000, "limit": limit, "blank": 0, "dump": 0})
+    events = read_events(workdir)
+    base = events["base"]
+    check(not events["done"] and len(events["fail"]) == 1, f"done {events['done']} fail {events['fail']}")
+    clock, err, reason = events["fail"][0]
+    check((clock - base, err, reason) == result[1:], f"fail {(clock - base, err, reason)} expected {result[1:]}")
+    check_grants(workdir)
+    return f"reject limit: fail code {err} reason {reason} after {limit + 1} rejects at the expected clock"
+
+
+def test_watchdog(sim, workdir, rng):
+    n = 1024
+    watchdog = 1500
+    clocks = 2200
+    stim = Stimulus(clocks)
+    playback_stimulus(stim, n, start=2)
+    orx_from_playback(stim, band_limited(n, rng), 0.5, 0.0, rng, 1.0)
+    stim.play_valid[700:] = 0
+    stim.orx_valid[700:] = 0
+    cap_at = 30
+    stim.write(workdir / "stim.hex")
+    run_sim(sim, workdir, "watchdog", {
+        "log2_n": 10, "log2_l": 3, "mode": 1, "clocks": clocks, "cap_at": cap_at, "settle": 0,
+        "watchdog": watchdog, "limit": 255, "blank": 0, "dump": 0})
+    events = read_events(workdir)
+    base = events["base"]
+    check(not events["done"] and len(events["fail"]) == 1, f"done {events['done']} fail {events['fail']}")
+    clock, err, _ = events["fail"][0]
+    expected = cap_at + watchdog + 2
+    check(err == ERR_CAP_WATCHDOG and clock - base == expected,
+          f"watchdog fail at {clock - base} code {err}, expected {expected}")
+    return f"watchdog: fail code {err} at start + {clock - base - cap_at} clocks (CAP_WATCHDOG {watchdog})"
+
+
+def test_blanking(sim, workdir, rng):
+    log2_n, log2_l = 10, 2
+    n, l_reps = 1 << log2_n, 1 << log2_l
+    settle, limit, blank = 16, 8, 2000
+    clocks = 6 * (n // 2 + GAP_CLOCKS) + 300
+    stim = Stimulus(clocks)
+    playback_stimulus(stim, n, start=7, index0=16)
+    orx_from_playback(stim, band_limited(n, rng), 0.6, 4.5, rng, noise_lsb=3.0)
+    cap_at = 9
+    reps, _, _, _ = model_averaged(stim, cap_at, n, 99, settle, 255, blank, None)
+    # one whole block of repetition 1 is blanked, and half blocks of repetition 2
+    quiet = rng.integers(-3, 4, (128, 2, 2))
+    start = reps[1]["first"] + 128
+    stim.orx[start:start + 128] = quiet
+    start = reps[2]["first"] + 64
+    stim.orx[start:start + 128] = quiet
+    reps, sums, counts, result = model_averaged(stim, cap_at, n, l_reps, settle, limit, blank, None)
+    check(result is not None and result[0] == "done" and counts[BLANKING] == 1, "model schedule")
+    stim.write(workdir / "stim.hex")
+    run_sim(sim, workdir, "blanking", {
+        "log2_n": log2_n, "log2_l": log2_l, "mode": 1, "clocks": clocks, "cap_at": cap_at,
+        "settle": settle, "watchdog": 100000, "limit": limit, "blank": blank, "dump": n // 8})
+    events = read_events(workdir)
+    check(len(events["done"]) == 1 and events["done"][0][0] - events["base"] == result[1], "blanking done")
+    check(events["decide"][-1][1:5] == counts, f"reject counts {events['decide'][-1][1:5]} expected {counts}")
+    compare_obs(read_dump(workdir, n // 8), events["end"][1], sums, n, "blanking")
+    check_grants(workdir)
+    return f"blanking: one blanked block rejected, straddling half blocks accepted, rejects {counts}"
+
+
+def test_reference(sim, workdir, rng):
+    log2_n = 13
+    n = 1 << log2_n
+    clocks = n // 2 + 400
+    stim = Stimulus(clocks)
+    x = band_limited(4 * n, rng)
+    xi, xq = quantize(x, REF_FULL, 16)
+    for t in range(clocks):
+        for lane in (0, 1):
+            stim.tap[t, lane] = (xi[2 * t + lane], xq[2 * t + lane])
+    stim.tap_valid[:] = 1
+    stim.tap_valid[rng.choice(clocks, 40, replace=False)] = 0
+    stim.tap_slot[[25, 60, 300]] = 1
+    stim.tap_valid[25] = 0
+    cap_at = 30
+    stim.write(workdir / "stim.hex")
+    run_sim(sim, workdir, "reference", {
+        "log2_n": log2_n, "mode": 0, "clocks": clocks, "cap_at": cap_at, "strobe": 1, "chain": 1,
+        "watchdog": 100000, "dump": n // 8})
+    events = read_events(workdir)
+    t0 = model_live_start(stim, cap_at, True)
+    ref, _ = live_samples(stim, t0, n, 0)
+    memories = read_dump(workdir, n // 8)
+    got_i, got_q = memory_samples(memories, 0, n)
+    bad = np.nonzero((got_i != ref[:, 0]) | (got_q != ref[:, 1]))[0]
+    check(len(bad) == 0, f"reference: {len(bad)} REF samples differ, first {bad[:4]}")
+    done = events["done"][0][0] - events["base"] if events["done"] else None
+    last = t0 + n // 2 - 1
+    check(done is not None and last + 2 <= done <= last + 12, f"reference done at {done}, last pair {last}")
+    check_grants(workdir)
+    return f"reference: start at strobe clock {t0}, {n} REF samples exact, done {done - last} clocks after the last pair"
+
+
+def test_live_retake(sim, workdir, rng):
+    log2_n = 10
+    n = 1 << log2_n
+    delay = 6
+    clocks = 2 * (n // 2) + 300
+    stim = Stimulus(clocks)
+    x = band_limited(4096, rng)
+    xi, xq = quantize(x, REF_FULL, 16)
+    yi, yq = quantize(0.5 * delayed((xi + 1j * xq) / REF_FULL, delay + 0.5), ORX_FULL, 14)
+    for t in range(clocks):
+        for lane in (0, 1):
+            stim.tap[t, lane] = (xi[2 * t + lane], xq[2 * t + lane])
+            stim.orx[t, lane] = (yi[2 * t + lane], yq[2 * t + lane])
+    stim.orx_valid[:] = 1
+    stim.tap_valid[:] = 1
+    stim.tap_valid[:8] = 0
+    cap_at = 2
+    first = model_live_start(stim, cap_at, False)
+    stim.tap_valid[first + 100] = 0
+    wait = (delay + 1) // 2
+    last_orx = first + wait + n // 2 - 1
+    second = model_live_start(stim, last_orx + 1 + GAP_CLOCKS, False)
+    stim.write(workdir / "stim.hex")
+    run_sim(sim, workdir, "live_retake", {
+        "log2_n": log2_n, "mode": 2, "clocks": clocks, "cap_at": cap_at, "chain": 0, "settle": 0,
+        "watchdog": 100000, "limit": 3, "delay": delay, "dump": n // 8})
+    events = read_events(workdir)
+    check(len(events["done"]) == 1 and not events["fail"], f"done {events['done']} fail {events['fail']}")
+    starts = [c - events["base"] for c, _ in events["first"]]
+    check(starts == [first + wait + 1, second + wait + 1], f"ORx starts {starts}")
+    check(events["decide"][-1][1:5] == [0, 1, 0, 0], f"reject counts {events['decide'][-1][1:5]}")
+    ref, obs = live_samples(stim, second, n, delay)
+    memories = read_dump(workdir, n // 8)
+    got_i, got_q = memory_samples(memories, 0, n)
+    check(np.array_equal(got_i, ref[:, 0]) and np.array_equal(got_q, ref[:, 1]), "retaken REF contents")
+    compare_obs(memories, events["end"][1], obs, n, "live retake")
+    check_grants(workdir)
+    return f"live retake: shot with a tap gap rejected, retaken {second - first} clocks later, REF and OBS exact"
+
+
+def test_abort(sim, workdir, rng):
+    n = 1024
+    clocks = 1500
+    stim = Stimulus(clocks)
+    playback_stimulus(stim, n, start=2)
+    orx_from_playback(stim, band_limited(n, rng), 0.5, 0.0, rng, 1.0)
+    run_args = {"log2_n": 10, "log2_l": 2, "mode": 1, "clocks": clocks, "cap_at": 10, "settle": 0,
+                "watchdog": 100000, "limit": 4, "abort_at": 700, "dump": 0}
+    stim.write(workdir / "stim.hex")
+    run_sim(sim, workdir, "abort", run_args)
+    events = read_events(workdir)
+    check(not events["done"] and not events["fail"], "abort raised done or fail")
+    check(len(events["first"]) == 2, f"{len(events['first'])} repetitions started before the abort")
+    check_grants(workdir)
+    return "abort: capture ended without done or fail, memory requests completed"
+
+
+def conditioned(workdir, n):
+    rows = []
+    for line in (workdir / "cond.txt").read_text().split("\n"):
+        fields = line.split()
+        if fields:
+            rows.append(fields)
+    check(len(rows) == n // 2, f"{len(rows)} conditioned pairs, expected {n // 2}")
+    clocks = [int(r[0]) for r in rows]
+    check(clocks == list(range(clocks[0], clocks[0] + n // 2)), "conditioned stream has a pause")
+    out = {"first": [], "last": [], "use": [], "index": [], "ref": [], "play": [], "obs": []}
+    for r in rows:
+        out["first"].append(int(r[1]))
+        out["last"].append(int(r[2]))
+        out["use"].append(int(r[3]))
+        out["index"].append(int(r[4]))
+        for key, text in (("ref", r[5]), ("play", r[6]), ("obs", r[7])):
+            value = int(text, 16)
+            for lane in (0, 1):
+                field = value >> (36 * lane)
+                out[key].append(signed(field >> 18, 18) + 1j * signed(field, 18))
+    for key in ("ref", "play", "obs"):
+        out[key] = np.array(out[key])
+    out["latency"] = clocks[0]
+    return out
+
+
+def check_stream(stream, n, live, ref_samples, play_samples):
+    check(stream["index"] == list(range(0, n, 2)), "conditioned indices are not consecutive from 0")
+    check(stream["first"] == [1] + [0] * (n // 2 - 1), "first flag")
+    check(stream["last"] == [0] * (n // 2 - 1) + [1], "last flag")
+    use = np.ones((n // 2, 2), int)
+    if live:
+        for pair in range(n // 2):
+            for lane in (0, 1):
+                i = 2 * pair + lane
+                use[pair, lane] = int(i + FARROW_OFFSETS[0] >= 0 and i + FARROW_OFFSETS[-1] <= n - 1)
+    expected_use = list(use[:, 0] + 2 * use[:, 1])
+    check(stream["use"] == expected_use, "use_sample flags")
+    check(np.array_equal(stream["ref"], 2 * ref_samples), "ref_pair is not REF shifted left by one")
+    check(np.array_equal(stream["play"], play_samples), "play_pair is not the PLAY sample")
+    return use.reshape(-1).astype(bool)
+
+
+def alignment_nmse(stream, used):
+    error = stream["obs"][used] - stream["ref"][used]
+    return 10 * np.log10(np.sum(np.abs(error) ** 2) / np.sum(np.abs(stream["ref"][used]) ** 2))
+
+
+def gain_word(value):
+    c = 1 / value
+    return int(round(c.real * GAIN_ONE)), int(round(c.imag * GAIN_ONE))
+
+
+def play_preload(rng, buffer_mem, n):
+    entries, samples = [], []
+    for word in range(n // 8):
+        vi = rng.integers(-(1 << 17), 1 << 17, 8)
+        vq = rng.integers(-(1 << 17), 1 << 17, 8)
+        entries.append((buffer_mem, word, pack_word(vi, vq, PLAY_W)))
+        samples += list(vi + 1j * vq)
+    return entries, np.array(samples)
+
+
+def test_averaged_cond(sim, workdir, rng):
+    log2_n, log2_l = 12, 2
+    n, l_reps = 1 << log2_n, 1 << log2_l
+    delay, frac = 11, 0.6
+    gain = 0.8 * np.exp(-1.1j)
+    settle = 64
+    clocks = l_reps * (n // 2 + GAP_CLOCKS) + 300
+    stim = Stimulus(clocks)
+    playback_stimulus(stim, n, start=10, index0=24)
+    signal = band_limited(n, rng)
+    ref_i, ref_q = quantize(signal, REF_FULL, 16)
+    yd = (ref_i + 1j * ref_q) / REF_FULL
+    orx_from_playback(stim, yd, gain, delay + frac, rng, noise_lsb=1.5)
+    cap_at = 12
+    reps, sums, counts, result = model_averaged(stim, cap_at, n, l_reps, settle, 0, 0, None)
+    check(result is not None and result[0] == "done", "model does not finish")
+    stim.write(workdir / "stim.hex")
+    preload = [(0, w, pack_word(ref_i[8 * w:8 * w + 8], ref_q[8 * w:8 * w + 8], REF_W)) for w in range(n // 8)]
+    play_entries, play_samples = play_preload(rng, 2, n)
+    write_preload(workdir / "preload.hex", preload + play_entries)
+    gain_i, gain_q = gain_word(gain)
+    run_sim(sim, workdir, "averaged_cond", {
+        "log2_n": log2_n, "log2_l": log2_l, "mode": 1, "clocks": clocks, "cap_at": cap_at,
+        "settle": settle, "watchdog": 100000, "limit": 0, "blank": 0, "delay": delay,
+        "frac": int(round(frac * 65536)), "gain_i": gain_i, "gain_q": gain_q, "cond_at": 5,
+        "preload": len(preload) + len(play_entries), "dump": n // 8})
+    events = read_events(workdir)
+    check(len(events["done"]) == 1 and events["done"][0][0] - events["base"] == result[1], "capture done")
+    memories = read_dump(workdir, n // 8)
+    compare_obs(memories, events["end"][1], sums, n, "averaged_cond")
+    stream = conditioned(workdir, n)
+    used = check_stream(stream, n, False, ref_i + 1j * ref_q, play_samples)
+    nmse = alignment_nmse(stream, used)
+    latency = stream["latency"] - events["cond_start"]
+    FIGURES["averaged alignment"] = f"{nmse:.1f} dB"
+    check(nmse < ALIGN_LIMIT_DB, f"averaged alignment NMSE {nmse:.1f} dB")
+    check(latency == COND_START_LATENCY, f"first conditioned pair {latency} clocks after the start")
+    check_grants(workdir)
+    return f"averaged stream: D={delay} frac={frac} L={l_reps}, alignment NMSE {nmse:.1f} dB, start latency {latency}"
+
+
+def test_live_cond(sim, workdir, rng):
+    log2_n = 11
+    n = 1 << log2_n
+    delay, frac = 37, 0.3
+    gain = 1.3 * np.exp(0.7j)
+    clocks = n // 2 + 400
+    stim = Stimulus(clocks)
+    x = band_limited(8192, rng)
+    xi, xq = quantize(x, REF_FULL, 16)
+    xq_signal = (xi + 1j * xq) / REF_FULL
+    plant = gain * delayed(xq_signal, delay + frac) * 0.6
+    yi, yq = quantize(plant, ORX_FULL, 14)
+    for t in range(clocks):
+        for lane in (0, 1):
+            stim.tap[t, lane] = (xi[2 * t + lane], xq[2 * t + lane])
+            stim.orx[t, lane] = (yi[2 * t + lane], yq[2 * t + lane])
+    stim.tap_valid[:] = 1
+    stim.orx_valid[:] = 1
+    stim.tap_slot[40] = 1
+    cap_at = 20
+    stim.write(workdir / "stim.hex")
+    play_entries, play_samples = play_preload(rng, 2, n)
+    write_preload(workdir / "preload.hex", play_entries)
+    gain_i, gain_q = gain_word(gain * 0.6)
+    run_sim(sim, workdir, "live_cond", {
+        "log2_n": log2_n, "log2_l": 0, "mode": 2, "clocks": clocks, "cap_at": cap_at, "strobe": 1,
+        "chain": 1, "settle": 0, "watchdog": 100000, "limit": 0, "blank": 0, "delay": delay,
+        "frac": int(round(frac * 65536)), "gain_i": gain_i, "gain_q": gain_q, "cond_at": 3,
+        "preload": len(play_entries), "dump": n // 8})
+    events = read_events(workdir)
+    check(len(events["done"]) == 1 and not events["fail"], f"done {events['done']} fail {events['fail']}")
+    t0 = model_live_start(stim, cap_at, True)
+    ref, obs = live_samples(stim, t0, n, delay)
+    memories = read_dump(workdir, n // 8)
+    got_i, got_q = memory_samples(memories, 0, n)
+    check(np.array_equal(got_i, ref[:, 0]) and np.array_equal(got_q, ref[:, 1]), "live REF contents")
+    compare_obs(memories, events["end"][1], obs, n, "live")
+    done = events["done"][0][0] - events["base"]
+    expected_done = t0 + (delay + 1) // 2 + n // 2 - 1 + 1 + DECIDE_DELAY + 1
+    check(done == expected_done, f"live done at {done}, expected {expected_done}")
+    stream = conditioned(workdir, n)
+    used = check_stream(stream, n, True, ref[:, 0] + 1j * ref[:, 1], play_samples)
+    nmse = alignment_nmse(stream, used)
+    FIGURES["live alignment"] = f"{nmse:.1f} dB"
+    check(nmse < ALIGN_LIMIT_DB, f"live alignment NMSE {nmse:.1f} dB")
+    check_grants(workdir)
+    return f"live stream: D={delay} (odd) frac={frac}, alignment NMSE {nmse:.1f} dB over {used.sum()} used samples"
+
+
+def farrow_figure():
+    """Worst-case NMSE of the generated filter alone over the occupied band."""
+    sys.dont_write_bytecode = True
+    sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[3] / "scripts"))
+    import gen_farrow_table
+    table = gen_farrow_table.quantize(gen_farrow_table.design()) / 65536.0
+    band = BAND_EDGE / SAMPLE_RATE
+    freq = np.linspace(-band, band, 801)
+    worst = -999.0
+    for mu in np.linspace(0, 1, 201):
+        taps = table @ (mu ** np.arange(table.shape[1]))
+        response = np.exp(2j * np.pi * freq[:, None] * FARROW_OFFSETS[None, :]) @ taps
+        error = np.mean(np.abs(response - np.exp(2j * np.pi * freq * mu)) ** 2)
+        worst = max(worst, 10 * np.log10(error))
+    FIGURES["Farrow filter"] = f"{worst:.1f} dB"
+    check(worst < ALIGN_LIMIT_DB, f"Farrow filter alone {worst:.1f} dB")
+    return worst
+
+
+TESTS = {
+    "slots": test_slots,
+    "averaged": test_averaged,
+    "reject_limit": test_reject_limit,
+    "blanking": test_blanking,
+    "watchdog": test_watchdog,
+    "reference": test_reference,
+    "live_retake": test_live_retake,
+    "abort": test_abort,
+    "averaged_cond": test_averaged_cond,
+    "live_cond": test_live_cond,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--sim", required=True)
+    parser.add_argument("--workdir", required=True)
+    parser.add_argument("--only", nargs="*")
+    args = parser.parse_args()
+    sim = str(pathlib.Path(args.sim).resolve())
+    root = pathlib.Path(args.workdir).resolve()
+    failures = 0
+    lines = []
+    try:
+        worst = farrow_figure()
+        lines.append(f"Farrow filter alone: worst NMSE {worst:.1f} dB over |f| <= 100 MHz at 614.4 Msps")
+    except Exception as error:  # noqa: BLE001 - every failure is reported
+        failures += 1
+        lines.append(f"FAIL farrow: {error}")
+    for seed, (name, test) in enumerate(TESTS.items()):
+        if args.only and name not in args.only:
+            continue
+        workdir = root / name
+        workdir.mkdir(parents=True, exist_ok=True)
+        try:
+            lines.append(test(sim, workdir, np.random.default_rng(1000 + seed)))
+        except Exception as error:  # noqa: BLE001 - every failure is reported
+            failures += 1
+            lines.append(f"FAIL {name}: {error}")
+    for line in lines:
+        print(line)
+    figures = ", ".join(f"{key} {value}" for key, value in FIGURES.items())
+    if failures:
+        print(f"FAIL observation_unit: {failures} of {len(lines)} failed; {figures}")
+        sys.exit(1)
+    print(f"PASS observation_unit: {len(lines)} checks; {figures}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,167 @@
+module ozk_farrow
+  import ozk_farrow_pkg::*;
+#(
+    parameter int IN_W  = 17,
+    parameter int OUT_W = 18
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic        i_load,
+    // the three lowest bits of the fraction are below the resolution of the taps
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [15:0] i_frac,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic        o_ready,
+
+    input  logic signed [FARROW_TAPS:0][1:0][ IN_W-1:0] i_window,
+    output logic signed [          1:0][1:0][OUT_W-1:0] o_pair
+);
+
+  localparam int MU_W = 13;
+  localparam int TAP_W = 15;
+  localparam int TAP_DROP = FARROW_COEFF_FRAC - (TAP_W - 2);
+  localparam int PRODUCT_W = IN_W + TAP_W;
+  localparam int TRIM = 4;
+  localparam int TERM_W = PRODUCT_W - TRIM;
+  localparam int SUM_W = TERM_W + 3;
+  localparam int OUT_SHIFT = TAP_W - 2 - TRIM;
+  localparam int TAP_INDEX_W = $clog2(FARROW_TAPS);
+  localparam int POWER_W = $clog2(FARROW_ORDER + 1);
+  localparam int LANES = 2;
+  localparam int PARTS = 2;
+
+  // taps from the fraction by Horner's rule, one multiply every other clock
+  logic busy_r;
+  logic multiply_r;
+  logic [TAP_INDEX_W-1:0] tap_r;
+  logic [POWER_W-1:0] power_r;
+  logic [MU_W-1:0] mu_r;
+  logic signed [FARROW_COEFF_W-1:0] acc_r;
+  logic signed [FARROW_COEFF_W+MU_W:0] horner_r;
+  logic signed [FARROW_COEFF_W-1:0] horner_sum;
+  logic signed [TAP_W-1:0] taps_r[FARROW_TAPS];
+  logic signed [TAP_W-1:0] tap_round;
+
+  assign horner_sum = FARROW_COEFF_W'(horner_r >>> MU_W) + FARROW_COEFF[tap_r][power_r];
+  assign tap_round  = TAP_W'((horner_sum + FARROW_COEFF_W'(1 << (TAP_DROP - 1))) >>> TAP_DROP);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= 1'b0;
+      o_ready <= 1'b0;
+      multiply_r <= 1'b0;
+      tap_r <= '0;
+      power_r <= '0;
+    end else if (i_load) begin
+      busy_r <= 1'b1;
+      o_ready <= 1'b0;
+      multiply_r <= 1'b1;
+      tap_r <= '0;
+      power_r <= POWER_W'(FARROW_ORDER - 1);
+    end else if (busy_r) begin
+      multiply_r <= !multiply_r;
+      if (!multiply_r) begin
+        if (power_r != '0) begin
+          power_r <= power_r - POWER_W'(1);
+        end else if (tap_r == TAP_INDEX_W'(FARROW_TAPS - 1)) begin
+          busy_r  <= 1'b0;
+          o_ready <= 1'b1;
+        end else begin
+          tap_r   <= tap_r + TAP_INDEX_W'(1);
+          power_r <= POWER_W'(FARROW_ORDER - 1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_load) begin
+      mu_r  <= i_frac[15-:MU_W];
+      acc_r <= FARROW_COEFF[0][FARROW_ORDER];
+    end else if (busy_r && multiply_r) begin
+      horner_r <= acc_r * $signed({1'b0, mu_r});
+    end else if (busy_r) begin
+      if (power_r != '0) begin
+        acc_r <= horner_sum;
+      end else begin
+        taps_r[tap_r] <= tap_round;
+        if (tap_r != TAP_INDEX_W'(FARROW_TAPS - 1)) begin
+          acc_r <= FARROW_COEFF[tap_r+1][FARROW_ORDER];
+        end
+      end
+    end
+  end
+
+  // products
+  logic signed [PRODUCT_W-1:0] product[LANES][PARTS][FARROW_TAPS];
+  logic signed [TERM_W-1:0] term_r[LANES][PARTS][FARROW_TAPS];
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int part = 0; part < PARTS; part++) begin
+        for (int k = 0; k < FARROW_TAPS; k++) begin
+          product[lane][part][k] = $signed(i_window[lane+k][part]) * taps_r[k];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int part = 0; part < PARTS; part++) begin
+        for (int k = 0; k < FARROW_TAPS; k++) begin
+          term_r[lane][part][k] <= TERM_W'(product[lane][part][k] >>> TRIM);
+        end
+      end
+    end
+  end
+
+  // sum of six terms over two stages
+  localparam int HALF = FARROW_TAPS / 2;
+  logic signed [TERM_W:0] pair_sum_r[LANES][PARTS][HALF];
+  logic signed [SUM_W-1:0] sum_r[LANES][PARTS];
+  logic signed [SUM_W-1:0] rounded[LANES][PARTS];
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int part = 0; part < PARTS; part++) begin
+        for (int h = 0; h < HALF; h++) begin
+          pair_sum_r[lane][part][h] <= (TERM_W + 1)'(term_r[lane][part][2*h])
+              + (TERM_W + 1)'(term_r[lane][part][2*h+1]);
+        end
+        sum_r[lane][part] <= SUM_W'(pair_sum_r[lane][part][0]) + SUM_W'(pair_sum_r[lane][part][1])
+            + SUM_W'(pair_sum_r[lane][part][2]);
+      end
+    end
+  end
+
+  // round to the output format and saturate
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int part = 0; part < PARTS; part++) begin
+        rounded[lane][part] = (sum_r[lane][part] + SUM_W'(1 << (OUT_SHIFT - 1))) >>> OUT_SHIFT;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int part = 0; part < PARTS; part++) begin
+        if (rounded[lane][part] > SUM_W'((1 << (OUT_W - 1)) - 1)) begin
+          o_pair[lane][part] <= OUT_W'((1 << (OUT_W - 1)) - 1);
+        end else if (rounded[lane][part] < -SUM_W'(1 << (OUT_W - 1))) begin
+          o_pair[lane][part] <= OUT_W'(-(1 << (OUT_W - 1)));
+        end else begin
+          o_pair[lane][part] <= OUT_W'(rounded[lane][part]);
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_load_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> !busy_r);
+`endif
+
+endmodule
