@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
-"""Runs each named test target and prints one summary line."""
+"""Runs the registered test targets in one parallel make and prints one summary line."""
 import argparse
 import os
+import re
 import subprocess
 import sys
 import time
@@ -9,6 +10,8 @@ import time
 parser = argparse.ArgumentParser()
 parser.add_argument("--make", default="make")
 parser.add_argument("--known", default="dv/tests/known_failures.txt")
+parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+parser.add_argument("--log", default="build/logs/test.log")
 parser.add_argument("tests", nargs="*")
 args = parser.parse_args()
 
@@ -24,33 +27,48 @@ if not args.tests:
     print("no tests registered")
     sys.exit(1)
 
+# each test's own build runs two compile jobs, so the machine is filled by the test jobs
+os.makedirs(os.path.dirname(args.log), exist_ok=True)
+command = args.make.split() + ["--no-print-directory", "-k", f"-j{args.jobs}", "--output-sync=target",
+                               "JOBS=2"] + [f"test-{name}" for name in args.tests]
+start = time.time()
+with open(args.log, "w") as handle:
+    rc = subprocess.call(command, stdout=handle, stderr=subprocess.STDOUT)
+elapsed = time.time() - start
+text = open(args.log, errors="replace").read()
+
 passed, failed, known_failed, unexpected = [], [], [], []
-os.makedirs("build/logs", exist_ok=True)
 for name in args.tests:
-    start = time.time()
-    log = f"build/logs/{name}.log"
-    with open(log, "w") as handle:
-        rc = subprocess.call(args.make.split() + ["--no-print-directory", f"test-{name}"],
-                             stdout=handle, stderr=subprocess.STDOUT)
-    elapsed = time.time() - start
-    if rc == 0:
+    target = re.escape(f"test-{name}")
+    broken = re.search(rf"\[[^\]]*\b{target}\] Error", text) or \
+        re.search(rf"Target '{target}' not remade", text) or \
+        re.search(rf"No rule to make target '{target}'", text)
+    if not broken:
         passed.append(name)
         if name in known:
             unexpected.append(name)
-        print(f"PASS {name} ({elapsed:.0f} s)")
+        print(f"PASS {name}")
     elif name in known:
         known_failed.append(name)
-        print(f"KNOWN-FAIL {name} ({elapsed:.0f} s): {known[name]}")
+        print(f"KNOWN-FAIL {name}: {known[name]}")
     else:
         failed.append(name)
-        print(f"FAIL {name} ({elapsed:.0f} s), log {log}")
-        with open(log) as handle:
-            tail = handle.readlines()[-30:]
-        sys.stdout.write("".join("    " + line for line in tail))
+        print(f"FAIL {name}")
 
+if rc != 0 and not failed and not known_failed:
+    failed.append("make")
+    print(f"FAIL make exited {rc} without naming a test, log {args.log}")
+
+summaries = [line for line in text.splitlines() if re.match(r"\s*(PASS|FAIL)\b", line)]
+print("test summaries:")
+for line in summaries:
+    print("    " + line.strip())
+if failed:
+    print(f"full log {args.log}")
 for name in unexpected:
     print(f"note: {name} is listed as a known failure but passed")
 if known_failed:
     print(f"known failures, listed in {args.known}: {' '.join(known_failed)}")
+print(f"make test took {elapsed:.0f} s with {args.jobs} jobs")
 print(f"{len(passed)} passed, {len(failed)} failed")
 sys.exit(1 if failed else 0)
