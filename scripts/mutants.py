@@ -519,18 +519,6 @@ def build_broken(log):
     return "Exiting due to" in text or re.search(r"\.(cpp|h):\d+:\d+: error:", text) is not None
 
 
-def precheck(folder, path):
-    """Compiles the shipped build that holds the mutated file; False if it no longer builds."""
-    for build in ("macro", "small"):
-        listing = os.path.join(folder, f"rtl/ozk_dpd_{build}.f")
-        if os.path.exists(listing) and path in open(listing).read().split():
-            result = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                                     "--top-module", f"ozk_dpd_{build}", "-f", f"rtl/ozk_dpd_{build}.f"],
-                                    cwd=folder, capture_output=True, stdin=subprocess.DEVNULL)
-            return result.returncode == 0
-    return True
-
-
 def run(args):
     rows = read_table()
     joined = read_joined()
@@ -587,18 +575,15 @@ def run(args):
         original = lines[row["line"] - 1]
         lines[row["line"] - 1] = original[:len(original) - len(original.lstrip())] + row["new"]
         open(target, "w").write("\n".join(lines))
-        if not precheck(folder, row["file"]):
-            status, elapsed = "no-build", 0.0
+        code, elapsed = run_test(args.make, folder, row["test"], 2, limits[row["test"]], log)
+        if code is None:
+            status = "time-out"
+        elif code == 0:
+            status = "survived"
+        elif build_broken(log):
+            status = "no-build"
         else:
-            code, elapsed = run_test(args.make, folder, row["test"], 2, limits[row["test"]], log)
-            if code is None:
-                status = "time-out"
-            elif code == 0:
-                status = "survived"
-            elif build_broken(log):
-                status = "no-build"
-            else:
-                status = "killed"
+            status = "killed"
         shutil.rmtree(folder)
         return row, status, elapsed
 
