@@ -451,6 +451,18 @@ package ozk_pkg;
   // clocks from the last pair of a repetition to its accept or reject decision
   localparam int CAP_DECIDE_DELAY = 12;
 
+  // slip check lags D - 1, D and D + 1, and the |c|^2 pattern they are matched to
+  localparam int SLIP_LAGS = 3;
+  localparam int SLIP_PATTERN_W = 16;
+
+  // delay search window in integer lags, one guard lag is added at each end
+  localparam int SEARCH_LAGS_W = 9;
+  localparam int SEARCH_MAX_LAGS = 256;
+  typedef struct packed {
+    logic [ALIGN_DELAY_W-1:0] start;
+    logic [SEARCH_LAGS_W-1:0] lags;
+  } search_window_t;
+
   // bin fitter node sums, weights in 1/512 and 8,192 samples
   localparam int BIN_ACC_W = 58;
   typedef struct packed {
