@@ -13,6 +13,8 @@ Module               Function
 ``ozk_obs_steer``    ORx select and settle count
 ``ozk_obs_capture``  capture controller, accumulation, repetition decisions
 ``ozk_obs_blank``    blanking check of every 256-sample block
+``ozk_obs_slip``     delay slip check of every averaged repetition
+``ozk_obs_search``   delay search and first fractional delay
 ``ozk_obs_cond``     conditioned read stream
 ``ozk_obs_reader``   word reader with a 4-word buffer, used three times
 ``ozk_farrow``       Farrow fractional delay
@@ -210,17 +212,69 @@ valid gap       an ORx pair is not valid, the playback is not valid, does not
                 shot a tap pair is not valid
 blanking        the mean power of a 256-sample block of the repetition is
                 below ``CAP_BLANK_THRESHOLD`` (in ORx LSB squared)
-slip            raised on ``i_rep_reject`` by the slip check
+slip            the repetition matches the expected lag pattern better when it
+                is shifted by one sample (see below)
 ==============  ===============================================================
 
 External checks see the repetition on ``o_rep``, ``o_rep_index``,
-``o_rep_first`` and ``o_rep_last`` and raise their reasons on
+``o_rep_first`` and ``o_rep_last`` and can raise further reasons on
 ``i_rep_reject`` at the latest on the ``o_rep_decide`` clock. The bits are
 held by the check, and are ORed with the reasons found inside the unit.
 
 A rejected repetition is counted once, under the lowest reason code it has.
 The four counters (``o_reject_count``) saturate at 255 and are cleared when a
 capture starts.
+
+Slip check
+~~~~~~~~~~
+
+Every repetition of an averaged capture is correlated at three lags with a
+window signal ``w``. When ``i_align.known`` is high on the start clock, ``w``
+is REF and the lags are the delays D - 1, D and D + 1, so a slip within a
+capture and a slip since the alignment are both seen. Otherwise, as in the
+first capture of an identification, ``w`` is the committed OBS sum with its
+four lowest bits dropped, and the first accepted repetition is not checked.
+The sequencer must therefore present ``known`` low until the alignment of the
+identification is found.
+
+The sums are taken word by word. In word ``k`` of a repetition, with ``y(j)``
+the ORx sample at position ``j`` and ``w(j)`` the window sample at the same
+index (REF at index minus D), the unit accumulates
+
+``C(l) = sum y(j) conj(w(j - l))`` for ``l`` = -1, 0, 1 and ``j`` = 1 to 6,
+
+``Ey = sum |y(j)|^2`` and ``Ew = sum |w(j)|^2`` for ``j`` = 1 to 6.
+
+Words 1 to N/8 - 5 take part. The first word has no REF history yet, and the
+last four are left out so that the decision is ready on the ``o_rep_decide``
+clock. A slip that starts in the last 32 samples of a repetition is therefore
+seen in the next one.
+
+With ``Q(l) = |C(l)|^2`` and the stored pattern ``P(l)``, the repetition is
+rejected as slipped when both of the following hold:
+
+* ``Q(0) > COHERENCE * Ey * Ew``, with ``CAP_SLIP_COHERENCE`` in unsigned
+  Q1.15. Noise-only input stays below it and is accepted.
+* ``Q(1)^2 * P(-1) > Q(0)^2 * P(1)`` (late by one sample) or
+  ``Q(-1)^2 * P(1) > Q(0)^2 * P(-1)`` (early by one sample).
+
+The second rule compares the ratio of neighbouring lags with the ratios of
+the pattern unshifted and shifted by one sample, and takes the nearer one on a
+logarithmic scale. With a flat pattern it reduces to a lag maximum that is no
+longer at lag 0. The pattern of a chain is stored when its delay search
+ends with a delay, and it is cleared by a search that fails. A chain without
+a stored pattern uses a flat one. Near a fraction of one half, lags 0 and 1
+are then almost equal and a small drift can reject repetitions that have not
+slipped, so a chain whose alignment was written through APB should be
+searched again before tracking.
+
+The REF words are read in slot 2 of REF, which the conditioned read stream
+leaves idle during a capture. An assertion checks that the two never overlap.
+Live captures are not checked for a slip.
+
+The correlation sums are held in 48 bits. The decision cuts every quantity to
+a 16-bit mantissa with a shared exponent, which is exact enough for the
+comparisons above but not for ties.
 
 Errors
 ~~~~~~
@@ -238,6 +292,48 @@ comes 2 clocks after the decision that exceeded the limit. The watchdog counts
 in every state, so a capture that has not ended before raises ``o_cap_fail``
 exactly ``CAP_WATCHDOG + 2`` clocks after the ``i_cap_start`` clock.
 ``i_cap_abort`` ends a capture without done or fail.
+
+Alignment estimation
+--------------------
+
+``i_align_start`` starts the delay search on the committed OBS bank of the
+last capture, which must be the first averaged capture of an
+identification. The search uses N and the chain of that capture and reads
+REF and OBS through ``CLIENT_SEARCH`` in the background slot. The outside
+search port is served only while the search is idle.
+
+The window is set by ``i_search_window`` with its first lag (``start``) and
+its number of lags (``lags``, 1 to 256). One guard lag is added at each end,
+so lags ``start - 1`` to ``start + lags`` are computed. For each lag ``d`` the
+search forms
+
+``c(d) = sum y(m) conj(REF(m - d))`` for ``m`` = 0 to 1,023,
+
+with ``y`` the OBS sum cut to its top 16 bits and the REF index taken modulo
+N. Sixteen lags are computed per pass over the 1,024 samples. A pass reads
+132 REF words and 128 OBS words one at a time and takes about 2,100 clocks
+with an idle background slot.
+
+The peak of ``|c|^2`` is found in lag order, and the first of equal values
+wins. A peak on a guard lag ends the search with ``o_align_fail`` and
+``ERR_OUT_OF_WINDOW``, and the update carries ``known`` low. Otherwise the
+parabola through the peak and its two neighbours gives
+
+``delta = (p(+1) - p(-1)) / (4 p(0) - 2 p(-1) - 2 p(+1))``
+
+from the ``|c|^2`` values ``p``, with the quotient from ``ozk_seq_div``
+rounded down to 16 fraction bits. The delay ``peak + delta`` is split into
+D and a fraction in [0, 1). The same values at D - 1, D and D + 1 are kept
+as the slip pattern of the chain.
+
+The parabola is biased by up to 0.03 samples for a 200 MHz signal at
+614.4 Msps. The refinement through the Farrow filter at ``delta - 1/4``,
+``delta`` and ``delta + 1/4``, the complex gain, its inverse c and the loop
+gain extremes Jmin and Jmax are not built yet. ``o_align_update`` therefore
+carries the gain and step of ``i_align`` unchanged.
+
+``o_align_done`` or ``o_align_fail`` pulses one clock after the search ends,
+together with ``o_align_update.valid``.
 
 Conditioned read stream
 -----------------------
@@ -316,8 +412,8 @@ ozk_observation
 Port                   Dir  Type                                     Description
 =====================  ===  =======================================  ==============================================
 i_clk, i_rst_n         in   logic                                    clock, synchronous reset (active low)
-i_cap_cfg              in   cap_cfg_t                                settle, watchdog, reject limit, blank threshold
-i_align                in   align_t                                  alignment of the chain being worked
+i_cap_cfg              in   cap_cfg_t                                settle, watchdog, reject limit, blank threshold, slip coherence
+i_align                in   align_t                                  alignment of the chain being worked, ``known`` selects the slip window
 i_orx                  in   orx_stream_t                             ORx pairs, 14 bits, after the port
 i_tap                  in   tap_stream_t [CHAINS]                    chain input taps of all chains
 i_steer_req            in   logic                                    steer request
@@ -346,7 +442,14 @@ o_rep_index            out  [CAP_INDEX_W-1:0]                        OBS index o
 o_rep_first            out  logic                                    first pair of a repetition
 o_rep_last             out  logic                                    last pair of a repetition
 o_rep_decide           out  logic                                    decision clock
-i_rep_reject           in   [REJECT_REASONS-1:0]                     reasons from external checks
+i_rep_reject           in   [REJECT_REASONS-1:0]                     further reasons from outside, ORed in
+i_align_start          in   logic                                    start of the delay search, one clock
+i_search_window        in   search_window_t                          first lag and number of lags of the search
+o_align_busy           out  logic                                    search in progress
+o_align_done           out  logic                                    delay found, one clock
+o_align_fail           out  logic                                    search failed, one clock
+o_align_err            out  err_e                                    ``ERR_OUT_OF_WINDOW`` after a failure
+o_align_update         out  align_update_t                           chain and alignment, valid with done or fail
 i_cond_start           in   logic                                    read stream start pulse
 i_cond_play_buffer     in   cap_mem_e                                PLAY0 or PLAY1
 i_cond_log2_n          in   [3:0]                                    log2 N
@@ -422,5 +525,23 @@ live retake         tap gap in the first shot                                  r
 abort               abort during an averaged capture                           no done or fail
 averaged stream     N = 4,096, L = 4, D = 11, fraction 0.6, ORx noise          alignment NMSE -66.7 dB
 live stream         N = 2,048, D = 37, fraction 0.3                            alignment NMSE -71.5 dB
+slip, sum           N = 1,024, L = 8, D unknown, ORx delay steps by one        2 kept, 4 slips, ERR_CAP_REJECTS
+                    sample before repetition 2, limit 3
+slip, REF           the same with D = 9 known and REF preloaded                2 kept, 4 slips, ERR_CAP_REJECTS
+slip, steady        N = 2,048, L = 8, D = 14 known, delay 14.3                 all kept, 2,048 sums exact
+noise gain          N = 1,024, L = 64, noise only, every check enabled,        all kept, gain 17.82 dB
+                    gain within 0.5 dB of 18.06 dB
 RAM wrapper         1,024 x 288 and 600 x 64 on macro models, 40,000 clocks    77,579 reads exact
+==================  =========================================================  ==============================
+
+The alignment cases run with ``make test-observation_align`` on the same
+testbench. The expected peak and parabola come from the model, and the
+fraction is also scored against the true delay of the stimulus.
+
+==================  =========================================================  ==============================
+Case                Stimulus                                                   Result
+==================  =========================================================  ==============================
+search edges        window 20 to 43, delay 20, 43, 19 and 44                   20.000, 43.000, two failures
+fraction sweep      delay 31 + 0.05 k for k = 0 to 19, N = 1,024, L = 1        worst error 0.030, limit 0.005
+                                                                               (fails, refinement not built)
 ==================  =========================================================  ==============================

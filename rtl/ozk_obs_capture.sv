@@ -34,6 +34,11 @@ module ozk_obs_capture
     output logic o_rep_decide,
     input logic [REJECT_REASONS-1:0] i_rep_reject,
 
+    output logic o_word_valid,
+    output logic o_word_summed,
+    output logic [CAP_WORD_SAMPLES*2*ORX_W-1:0] o_orx_word,
+    output logic [OBS_WORD_W-1:0] o_sum_word,
+
     output cap_req_t o_rd_req,
     input  cap_rsp_t i_rd_rsp,
     output cap_req_t o_wr_req,
@@ -594,6 +599,12 @@ module ozk_obs_capture
   assign o_rep_first = y_start;
   assign o_rep_last = y_last;
   assign o_rep_decide = decide;
+
+  // a word of ORx and its committed sum on the clock of the add
+  assign o_word_valid = add_pipe_r[ADD_DELAY-1];
+  assign o_word_summed = reading;
+  assign o_orx_word = y_word;
+  assign o_sum_word = sum_r;
 
 `ifndef SYNTHESIS
   a_start_when_idle :

@@ -5,10 +5,9 @@ module ozk_observation
 ) (
     input logic i_clk,
     input logic i_rst_n,
-    // The slip coherence serves the slip check outside the unit, and the
-    // known flag and step of the alignment serve the sequencer and ILC engine.
-    /* verilator lint_off UNUSEDSIGNAL */
     input cap_cfg_t i_cap_cfg,
+    // the step of the alignment serves the ILC engine only
+    /* verilator lint_off UNUSEDSIGNAL */
     input align_t i_align,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -51,6 +50,15 @@ module ozk_observation
     output logic o_rep_decide,
     input logic [REJECT_REASONS-1:0] i_rep_reject,
 
+    // alignment estimation on the committed capture
+    input logic i_align_start,
+    input search_window_t i_search_window,
+    output logic o_align_busy,
+    output logic o_align_done,
+    output logic o_align_fail,
+    output err_e o_align_err,
+    output align_update_t o_align_update,
+
     // conditioned read stream
     input logic i_cond_start,
     input cap_mem_e i_cond_play_buffer,
@@ -78,6 +86,18 @@ module ozk_observation
   cap_rsp_t [CAP_CLIENTS-1:0] mem_rsp;
   logic [REJECT_REASONS-1:0] rep_reject;
   logic blank_reject;
+  logic slip_reject;
+  logic word_valid;
+  logic word_summed;
+  logic [CAP_WORD_SAMPLES*2*ORX_W-1:0] orx_word;
+  logic [OBS_WORD_W-1:0] sum_word;
+  cap_req_t cond_ref_req;
+  cap_rsp_t cond_ref_rsp;
+  cap_req_t slip_ref_req;
+  cap_rsp_t slip_ref_rsp;
+  logic slip_ref_active;
+  logic slip_owns_ref;
+  logic [SLIP_LAGS-1:0][SLIP_PATTERN_W-1:0] slip_pattern;
 
   // steering
   ozk_obs_steer u_steer (
@@ -119,6 +139,10 @@ module ozk_observation
       .o_rep_last    (o_rep_last),
       .o_rep_decide  (o_rep_decide),
       .i_rep_reject  (rep_reject),
+      .o_word_valid  (word_valid),
+      .o_word_summed (word_summed),
+      .o_orx_word    (orx_word),
+      .o_sum_word    (sum_word),
       .o_rd_req      (mem_req[CLIENT_CAPTURE_RD]),
       .i_rd_rsp      (mem_rsp[CLIENT_CAPTURE_RD]),
       .o_wr_req      (mem_req[CLIENT_CAPTURE_WR]),
@@ -143,9 +167,146 @@ module ozk_observation
       .o_blanked  (blank_reject)
   );
 
+  // slip check against REF once D is known, against the committed sum before
+  ozk_obs_slip u_slip (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (i_cap_start && !o_cap_busy),
+      .i_abort      (i_cap_abort),
+      .i_mode       (i_cap_mode),
+      .i_known      (i_align.known),
+      .i_delay      (i_align.delay),
+      .i_log2_n     (i_cap_log2_n),
+      .i_pattern    (slip_pattern),
+      .i_coherence  (i_cap_cfg.slip_coherence),
+      .i_rep_valid  (o_rep.valid),
+      .i_rep_first  (o_rep_first),
+      .i_rep_last   (o_rep_last),
+      .i_rep_index  (o_rep_index),
+      .i_word_valid (word_valid),
+      .i_word_summed(word_summed),
+      .i_orx_word   (orx_word),
+      .i_sum_word   (sum_word),
+      .o_ref_req    (slip_ref_req),
+      .i_ref_rsp    (slip_ref_rsp),
+      .o_ref_active (slip_ref_active),
+      .o_slip       (slip_reject)
+  );
+
   always_comb begin
     rep_reject = i_rep_reject;
     rep_reject[REJECT_BLANKING] = i_rep_reject[REJECT_BLANKING] || blank_reject;
+    rep_reject[REJECT_SLIP] = i_rep_reject[REJECT_SLIP] || slip_reject;
+  end
+
+  // delay search
+  logic [3:0] last_log2_n_r;
+  logic [CHAIN_W-1:0] last_chain_r;
+  logic [CHAIN_W-1:0] align_chain_r;
+  cap_req_t search_req;
+  cap_rsp_t search_rsp;
+  logic search_done;
+  logic search_fail;
+  logic [ALIGN_DELAY_W-1:0] search_delay;
+  logic [ALIGN_FRAC_W-1:0] search_frac;
+  logic search_pattern_valid;
+  logic [SLIP_LAGS-1:0][SLIP_PATTERN_W-1:0] search_pattern;
+
+  always_ff @(posedge i_clk) begin
+    if (i_cap_start && !o_cap_busy) begin
+      last_log2_n_r <= i_cap_log2_n;
+      last_chain_r  <= i_cap_chain;
+    end
+    if (i_align_start && !o_align_busy) begin
+      align_chain_r <= last_chain_r;
+    end
+  end
+
+  ozk_obs_search u_search (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (i_align_start),
+      .i_window       (i_search_window),
+      .i_log2_n       (last_log2_n_r),
+      .i_obs_bank     (o_obs_bank),
+      .o_req          (search_req),
+      .i_rsp          (search_rsp),
+      .o_busy         (o_align_busy),
+      .o_done         (search_done),
+      .o_fail         (search_fail),
+      .o_delay        (search_delay),
+      .o_frac         (search_frac),
+      .o_pattern_valid(search_pattern_valid),
+      .o_pattern      (search_pattern)
+  );
+
+  // The gain and step are not estimated yet and are passed on from i_align.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_align_done <= 1'b0;
+      o_align_fail <= 1'b0;
+      o_align_err <= ERR_NONE;
+      o_align_update.valid <= 1'b0;
+    end else begin
+      o_align_done <= search_done;
+      o_align_fail <= search_fail;
+      o_align_update.valid <= search_done || search_fail;
+      if (search_fail) begin
+        o_align_err <= ERR_OUT_OF_WINDOW;
+      end else if (search_done) begin
+        o_align_err <= ERR_NONE;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (search_done || search_fail) begin
+      o_align_update.chain <= align_chain_r;
+      o_align_update.value <= i_align;
+      o_align_update.value.known <= search_done;
+      if (search_done) begin
+        o_align_update.value.delay <= search_delay;
+        o_align_update.value.frac  <= search_frac;
+      end
+    end
+  end
+
+  // lag pattern per chain for the slip check, flat until measured
+  logic [CHAINS-1:0] pattern_valid_r;
+  logic [CHAINS-1:0][SLIP_LAGS-1:0][SLIP_PATTERN_W-1:0] pattern_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pattern_valid_r <= '0;
+    end else if (search_done || search_fail) begin
+      pattern_valid_r[align_chain_r] <= search_done && search_pattern_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (search_done) begin
+      pattern_r[align_chain_r] <= search_pattern;
+    end
+  end
+
+  // equal lags reduce the slip rule to a moved lag maximum
+  assign slip_pattern = pattern_valid_r[i_cap_chain] ? pattern_r[i_cap_chain]
+      : {SLIP_LAGS{SLIP_PATTERN_W'(1 << (SLIP_PATTERN_W - 1))}};
+
+  // the search takes the background search client while it runs
+  always_comb begin
+    mem_req[CLIENT_SEARCH] = o_align_busy ? search_req : i_cap_search_req;
+    search_rsp = o_align_busy ? mem_rsp[CLIENT_SEARCH] : '0;
+    o_cap_search_rsp = o_align_busy ? '0 : mem_rsp[CLIENT_SEARCH];
+  end
+
+  // the slip check borrows the REF conditioning slot, which is idle during a capture
+  assign slip_owns_ref = slip_ref_active && o_cap_busy;
+
+  always_comb begin
+    mem_req[CLIENT_COND_REF] = slip_owns_ref ? slip_ref_req : cond_ref_req;
+    slip_ref_rsp = slip_owns_ref ? mem_rsp[CLIENT_COND_REF] : '0;
+    cond_ref_rsp = slip_owns_ref ? '0 : mem_rsp[CLIENT_COND_REF];
   end
 
   // conditioned read stream
@@ -162,8 +323,8 @@ module ozk_observation
       .i_gain_i          (i_align.gain_i),
       .i_gain_q          (i_align.gain_q),
       .i_obs_bank        (o_obs_bank),
-      .o_ref_req         (mem_req[CLIENT_COND_REF]),
-      .i_ref_rsp         (mem_rsp[CLIENT_COND_REF]),
+      .o_ref_req         (cond_ref_req),
+      .i_ref_rsp         (cond_ref_rsp),
       .o_play_req        (mem_req[CLIENT_COND_PLAY]),
       .i_play_rsp        (mem_rsp[CLIENT_COND_PLAY]),
       .o_obs_req         (mem_req[CLIENT_COND_OBS]),
@@ -176,13 +337,11 @@ module ozk_observation
   assign mem_req[CLIENT_PLAYBACK] = i_cap_play_req;
   assign mem_req[CLIENT_PASS_WR] = i_cap_pass_req;
   assign mem_req[CLIENT_APB] = i_cap_apb_req;
-  assign mem_req[CLIENT_SEARCH] = i_cap_search_req;
   assign mem_req[CLIENT_CORR] = i_cap_corr_req;
 
   assign o_cap_play_rsp = mem_rsp[CLIENT_PLAYBACK];
   assign o_cap_pass_rsp = mem_rsp[CLIENT_PASS_WR];
   assign o_cap_apb_rsp = mem_rsp[CLIENT_APB];
-  assign o_cap_search_rsp = mem_rsp[CLIENT_SEARCH];
   assign o_cap_corr_rsp = mem_rsp[CLIENT_CORR];
 
   ozk_capture_mem u_mem (
@@ -192,5 +351,10 @@ module ozk_observation
       .o_rsp  (mem_rsp),
       .o_slot (o_slot)
   );
+
+`ifndef SYNTHESIS
+  a_ref_slot_shared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(slip_owns_ref && o_cond_busy));
+`endif
 
 endmodule

@@ -156,13 +156,13 @@ def run_sim(sim, workdir, test, args):
 
 def read_events(workdir):
     events = {"done": [], "fail": [], "decide": [], "first": [], "base": None, "end": None,
-              "cond_start": None}
+              "cond_start": None, "align_start": None, "align": []}
     for line in (workdir / "events.txt").read_text().split("\n"):
         fields = line.split()
         if not fields:
             continue
         values = [int(v) for v in fields[1:]]
-        if fields[0] in ("base", "cond_start"):
+        if fields[0] in ("base", "cond_start", "align_start"):
             events[fields[0]] = values[0]
         elif fields[0] == "end":
             events["end"] = values
@@ -246,7 +246,7 @@ def age_at(stim, t):
     return t - news[-1] if len(news) else 1 << 16
 
 
-def model_averaged(stim, cap_at, n, l_reps, settle, limit, blank, reject_at):
+def model_averaged(stim, cap_at, n, l_reps, settle, limit, blank, reject_at, slip=None):
     """Capture rules of the averaged mode, on the stimulus clocks."""
     pairs = n // 2
     sums = np.zeros((n, 2), np.int64)
@@ -282,6 +282,8 @@ def model_averaged(stim, cap_at, n, l_reps, settle, limit, blank, reject_at):
         if reject_at is not None and reject_at <= decide and not any(
                 r["decide"] >= reject_at for r in reps):
             reasons.add(SLIP)
+        if slip is not None and slip(stim, t, start_index, sums, accepted):
+            reasons.add(SLIP)
         rep = {"first": t, "last": last, "decide": decide, "start_index": start_index,
                "reasons": sorted(reasons)}
         reps.append(rep)
@@ -307,6 +309,40 @@ def model_live_start(stim, cap_at, strobe):
     while not (stim.tap_valid[t] and (stim.tap_slot[t] or not strobe)):
         t += 1
     return t
+
+
+def slip_rule(ref=None, delay=0, coherence=0x4000, pattern=(1.0, 1.0, 1.0)):
+    """Slip decision of a repetition, in floating point from the sample-level definition.
+
+    Words 1 to N/8 - 5 of the repetition take part, and in each word the ORx samples at
+    positions 1 to 6 are correlated with the window at positions 0 to 7. The window is
+    REF(index - D) once D is known, else the committed sum cut to its top 16 bits."""
+    def decide(stim, t0, start_index, sums, accepted):
+        n = len(sums)
+        if ref is None and accepted == 0:
+            return False
+        words = n // SAMPLES_PER_WORD
+        corr = np.zeros(3, complex)
+        y_energy = w_energy = 0.0
+        for word in range(1, words - 4):
+            clock = t0 + 4 * word
+            y = np.array([complex(*stim.orx[clock + j // 2, j % 2]) for j in range(8)])
+            index = (start_index + 8 * word + np.arange(8)) % n
+            if ref is None:
+                w = (sums[index, 0] >> 4) + 1j * (sums[index, 1] >> 4)
+            else:
+                w = ref[(index - delay) % n]
+            for k, lag in enumerate((-1, 0, 1)):
+                corr[k] += np.sum(y[1:7] * np.conj(w[1 - lag:7 - lag]))
+            y_energy += np.sum(np.abs(y[1:7]) ** 2)
+            w_energy += np.sum(np.abs(w[1:7]) ** 2)
+        power = np.abs(corr) ** 2
+        if not power[1] > coherence / 32768 * y_energy * w_energy:
+            return False
+        early, center, late = power
+        return bool(late ** 2 * pattern[0] > center ** 2 * pattern[2]
+                    or early ** 2 * pattern[2] > center ** 2 * pattern[0])
+    return decide
 
 
 def live_samples(stim, t0, n, delay):
@@ -739,6 +775,224 @@ def test_live_cond(sim, workdir, rng):
     return f"live stream: D={delay} (odd) frac={frac}, alignment NMSE {nmse:.1f} dB over {used.sum()} used samples"
 
 
+def ref_preload(signal):
+    ref_i, ref_q = quantize(signal, REF_FULL, 16)
+    n = len(signal)
+    entries = [(0, w, pack_word(ref_i[8 * w:8 * w + 8], ref_q[8 * w:8 * w + 8], REF_W))
+               for w in range(n // 8)]
+    return entries, ref_i + 1j * ref_q
+
+
+def slip_case(sim, workdir, rng, known):
+    """The ORx delay steps by one sample in the gap before repetition 2."""
+    log2_n, log2_l = 10, 3
+    n, l_reps = 1 << log2_n, 1 << log2_l
+    delay, frac, settle, limit = 9, 0.25, 20, 3
+    gain = 0.6 * np.exp(0.9j)
+    clocks = 9 * (n // 2 + GAP_CLOCKS) + 300
+    signal = band_limited(n, rng)
+    entries, ref = ref_preload(signal)
+    yd = ref / REF_FULL
+    stim = Stimulus(clocks)
+    playback_stimulus(stim, n, start=6, index0=8)
+    later = Stimulus(clocks)
+    playback_stimulus(later, n, start=6, index0=8)
+    noise = np.random.default_rng(rng.integers(1 << 30))
+    orx_from_playback(stim, yd, gain, delay + frac, noise, noise_lsb=2.0)
+    orx_from_playback(later, yd, gain, delay + frac + 1, noise, noise_lsb=2.0)
+    cap_at = 10
+    reps, _, _, _ = model_averaged(stim, cap_at, n, 99, settle, 255, 0, None)
+    step = reps[2]["first"] - GAP_CLOCKS // 2
+    stim.orx[step:] = later.orx[step:]
+    rule = slip_rule(ref if known else None, delay)
+    reps, sums, counts, result = model_averaged(stim, cap_at, n, l_reps, settle, limit, 0, None, rule)
+    check(result is not None and result[0] == "fail" and result[3] == SLIP
+          and [bool(r["reasons"]) for r in reps[:2]] == [False, False],
+          f"model expects {result} with reasons {[r['reasons'] for r in reps]}")
+    stim.write(workdir / "stim.hex")
+    write_preload(workdir / "preload.hex", entries)
+    run_sim(sim, workdir, "slip", {
+        "log2_n": log2_n, "log2_l": log2_l, "mode": 1, "clocks": clocks, "cap_at": cap_at,
+        "settle": settle, "watchdog": 100000, "limit": limit, "blank": 0, "delay": delay,
+        "known": int(known), "preload": len(entries), "dump": 0})
+    events = read_events(workdir)
+    check(not events["done"] and len(events["fail"]) == 1, f"done {events['done']} fail {events['fail']}")
+    clock, err, reason = events["fail"][0]
+    check((clock - events["base"], err, reason) == result[1:],
+          f"fail {(clock - events['base'], err, reason)} expected {result[1:]}")
+    # the decide log shows the counts before that decision is counted
+    before = list(counts)
+    before[SLIP] -= 1
+    check(events["decide"][-1][1:5] == before, f"reject counts {events['decide'][-1][1:5]} before the last,"
+          f" expected {before}")
+    check_grants(workdir)
+    return counts
+
+
+def test_slip_sum(sim, workdir, rng):
+    counts = slip_case(sim, workdir, rng, known=False)
+    return f"slip against the committed sum: 2 repetitions kept, then rejects {counts}, ERR_CAP_REJECTS slip"
+
+
+def test_slip_ref(sim, workdir, rng):
+    counts = slip_case(sim, workdir, rng, known=True)
+    return f"slip against REF at D = 9.25: 2 repetitions kept, then rejects {counts}, ERR_CAP_REJECTS slip"
+
+
+def test_slip_clean(sim, workdir, rng):
+    """A steady delay with D known must keep every repetition."""
+    log2_n, log2_l = 11, 3
+    n, l_reps = 1 << log2_n, 1 << log2_l
+    delay, frac, settle = 14, 0.3, 12
+    clocks = l_reps * (n // 2 + GAP_CLOCKS) + 300
+    signal = band_limited(n, rng)
+    entries, ref = ref_preload(signal)
+    stim = Stimulus(clocks)
+    playback_stimulus(stim, n, start=3, index0=40)
+    orx_from_playback(stim, ref / REF_FULL, 0.9 * np.exp(-2.0j), delay + frac, rng, noise_lsb=2.0)
+    cap_at = 5
+    rule = slip_rule(ref, delay)
+    reps, sums, counts, result = model_averaged(stim, cap_at, n, l_reps, settle, 0, 0, None, rule)
+    check(result is not None and result[0] == "done", f"model {result} {counts}")
+    stim.write(workdir / "stim.hex")
+    write_preload(workdir / "preload.hex", entries)
+    run_sim(sim, workdir, "slip_clean", {
+        "log2_n": log2_n, "log2_l": log2_l, "mode": 1, "clocks": clocks, "cap_at": cap_at,
+        "settle": settle, "watchdog": 100000, "limit": 0, "blank": 0, "delay": delay, "known": 1,
+        "preload": len(entries), "dump": n // 8})
+    events = read_events(workdir)
+    check(len(events["done"]) == 1 and events["done"][0][0] - events["base"] == result[1],
+          f"done {events['done']} fail {events['fail']}")
+    compare_obs(read_dump(workdir, n // 8), events["end"][1], sums, n, "slip_clean")
+    check_grants(workdir)
+    return f"steady delay {delay + frac} with D known: {l_reps} of {l_reps} repetitions kept, {n} sums exact"
+
+
+def test_noise_gain(sim, workdir, rng):
+    """Noise-only repetitions with every check enabled must all be accepted and averaged."""
+    log2_n, log2_l = 10, 6
+    n, l_reps = 1 << log2_n, 1 << log2_l
+    settle, limit, blank, sigma = 8, 4, 1000, 300.0
+    clocks = l_reps * (n // 2 + GAP_CLOCKS) + 200
+    stim = Stimulus(clocks)
+    playback_stimulus(stim, n, start=4, index0=0)
+    stim.orx_valid[:] = stim.play_valid
+    stim.orx[:] = np.clip(np.round(rng.standard_normal((clocks, 2, 2)) * sigma), -8192, 8191).astype(int)
+    cap_at = 6
+    rule = slip_rule(None)
+    reps, sums, counts, result = model_averaged(stim, cap_at, n, l_reps, settle, limit, blank, None, rule)
+    check(result is not None and result[0] == "done" and counts == [0, 0, 0, 0], f"model {result} {counts}")
+    stim.write(workdir / "stim.hex")
+    run_sim(sim, workdir, "noise_gain", {
+        "log2_n": log2_n, "log2_l": log2_l, "mode": 1, "clocks": clocks, "cap_at": cap_at,
+        "settle": settle, "watchdog": 200000, "limit": limit, "blank": blank, "dump": n // 8})
+    events = read_events(workdir)
+    check(len(events["done"]) == 1 and events["done"][0][0] - events["base"] == result[1],
+          f"done {events['done']} fail {events['fail']}")
+    check(events["decide"][-1][1:5] == counts, f"reject counts {events['decide'][-1][1:5]}")
+    memories = read_dump(workdir, n // 8)
+    compare_obs(memories, events["end"][1], sums, n, "noise")
+    got_i, got_q = memory_samples(memories, 3 + events["end"][1], n)
+    single = np.mean(stim.orx[reps[0]["first"]:reps[-1]["last"] + 1].astype(float) ** 2) * 2
+    averaged = np.mean((got_i / l_reps) ** 2 + (got_q / l_reps) ** 2)
+    gain_db = 10 * np.log10(single / averaged)
+    target = 10 * np.log10(l_reps)
+    FIGURES["noise averaging gain"] = f"{gain_db:.2f} dB"
+    check(abs(gain_db - target) <= 0.5, f"averaging gain {gain_db:.2f} dB, expected {target:.2f} +- 0.5 dB")
+    return f"noise only, L={l_reps}: {len(reps)} repetitions all accepted, averaging gain {gain_db:.2f} dB"
+
+
+ERR_OUT_OF_WINDOW = 7
+SEARCH_SAMPLES = 1024
+
+
+def search_model(sums, ref, first, lags):
+    """Peak of |c(d)|^2 over lags first - 1 to first + lags and the parabola through it."""
+    n = len(ref)
+    y = (sums[:SEARCH_SAMPLES, 0] >> 4) + 1j * (sums[:SEARCH_SAMPLES, 1] >> 4)
+    m = np.arange(SEARCH_SAMPLES)
+    candidates = np.arange(first - 1, first + lags + 1)
+    power = np.array([abs(np.sum(y * np.conj(ref[(m - d) % n]))) ** 2 for d in candidates])
+    peak = int(np.argmax(power))
+    if peak in (0, len(candidates) - 1):
+        return None
+    a, b, c = power[peak - 1:peak + 2]
+    return candidates[peak] + (a - c) / (2 * (a - 2 * b + c))
+
+
+def align_run(sim, workdir, rng, tau, first, lags, log2_l=0, noise_lsb=2.0):
+    log2_n = 10
+    n, l_reps = 1 << log2_n, 1 << log2_l
+    settle = 8
+    clocks = l_reps * (n // 2 + GAP_CLOCKS) + 200
+    signal = band_limited(n, rng)
+    entries, ref = ref_preload(signal)
+    stim = Stimulus(clocks)
+    playback_stimulus(stim, n, start=3, index0=8)
+    orx_from_playback(stim, ref / REF_FULL, 0.7 * np.exp(1.3j), tau, rng, noise_lsb=noise_lsb)
+    cap_at = 5
+    _, sums, _, result = model_averaged(stim, cap_at, n, l_reps, settle, 0, 0, None)
+    check(result is not None and result[0] == "done", "model capture")
+    expected = search_model(sums, ref, first, lags)
+    stim.write(workdir / "stim.hex")
+    write_preload(workdir / "preload.hex", entries)
+    run_sim(sim, workdir, "align", {
+        "log2_n": log2_n, "log2_l": log2_l, "mode": 1, "clocks": clocks, "cap_at": cap_at,
+        "settle": settle, "watchdog": 100000, "limit": 0, "blank": 0, "preload": len(entries),
+        "align_at": 3, "window_start": first, "window_lags": lags, "dump": 0})
+    events = read_events(workdir)
+    check(len(events["done"]) == 1, "capture before the search")
+    check(len(events["align"]) == 1, "no alignment result")
+    clock, done, fail, err, chain, known, delay, frac = events["align"][0]
+    check(chain == 1, f"alignment chain {chain}")
+    FIGURES["search clocks"] = max(FIGURES.get("search clocks", 0), clock - events["align_start"])
+    check_grants(workdir)
+    if expected is None:
+        check(fail == 1 and done == 0 and err == ERR_OUT_OF_WINDOW and known == 0,
+              f"expected out of window, got done {done} fail {fail} err {err} known {known}")
+        return None, None
+    check(done == 1 and fail == 0 and known == 1, f"expected a delay, got done {done} fail {fail} err {err}")
+    return delay + frac / 65536, expected
+
+
+def test_search_edges(sim, workdir, rng):
+    """True delay on the first and last lag of the window, then on each guard lag."""
+    first, lags = 20, 24
+    lines = []
+    for label, tau, inside in (("first lag", 20.0, True), ("last lag", 43.0, True),
+                               ("lower guard", 19.0, False), ("upper guard", 44.0, False)):
+        sub = workdir / label.replace(" ", "_")
+        sub.mkdir(parents=True, exist_ok=True)
+        estimate, expected = align_run(sim, sub, rng, tau, first, lags)
+        if inside:
+            check(expected is not None and abs(estimate - expected) < 0.002,
+                  f"{label}: estimate {estimate:.4f}, model {expected}")
+            check(abs(estimate - tau) < 0.05, f"{label}: estimate {estimate:.4f} for {tau}")
+            lines.append(f"{label} {estimate:.3f}")
+        else:
+            check(estimate is None and expected is None, f"{label}: estimate {estimate}")
+            lines.append(f"{label} out of window")
+    return f"search window {first}..{first + lags - 1}: " + ", ".join(lines)
+
+
+def test_fraction_sweep(sim, workdir, rng):
+    """Fractional delay over [0, 1) in 0.05 steps against the 0.005-sample limit."""
+    worst = 0.0
+    worst_model = 0.0
+    for step in range(20):
+        tau = 31 + 0.05 * step
+        sub = workdir / f"f{step:02d}"
+        sub.mkdir(parents=True, exist_ok=True)
+        estimate, expected = align_run(sim, sub, rng, tau, 24, 16, noise_lsb=0.5)
+        check(estimate is not None, f"no estimate at {tau}")
+        worst = max(worst, abs(estimate - tau))
+        worst_model = max(worst_model, abs(estimate - expected))
+    FIGURES["fraction error"] = f"{worst:.4f}"
+    check(worst_model < 0.002, f"estimate differs from the parabola model by {worst_model:.4f}")
+    check(worst <= 0.005, f"worst fractional delay error {worst:.4f} samples, limit 0.005")
+    return f"fraction sweep: worst error {worst:.4f} samples, parabola model agrees within {worst_model:.4f}"
+
+
 def farrow_figure():
     """Worst-case NMSE of the generated filter alone over the occupied band."""
     sys.dont_write_bytecode = True
@@ -769,6 +1023,15 @@ TESTS = {
     "abort": test_abort,
     "averaged_cond": test_averaged_cond,
     "live_cond": test_live_cond,
+    "slip_sum": test_slip_sum,
+    "slip_ref": test_slip_ref,
+    "slip_clean": test_slip_clean,
+    "noise_gain": test_noise_gain,
+}
+
+ALIGN_TESTS = {
+    "search_edges": test_search_edges,
+    "fraction_sweep": test_fraction_sweep,
 }
 
 
@@ -777,6 +1040,7 @@ def main():
     parser.add_argument("--sim", required=True)
     parser.add_argument("--workdir", required=True)
     parser.add_argument("--only", nargs="*")
+    parser.add_argument("--suite", choices=("unit", "align"), default="unit")
     args = parser.parse_args()
     sim = str(pathlib.Path(args.sim).resolve())
     root = pathlib.Path(args.workdir).resolve()
@@ -788,7 +1052,8 @@ def main():
     except Exception as error:  # noqa: BLE001 - every failure is reported
         failures += 1
         lines.append(f"FAIL farrow: {error}")
-    for seed, (name, test) in enumerate(TESTS.items()):
+    suite = TESTS if args.suite == "unit" else ALIGN_TESTS
+    for seed, (name, test) in enumerate(suite.items()):
         if args.only and name not in args.only:
             continue
         workdir = root / name
@@ -802,9 +1067,9 @@ def main():
         print(line)
     figures = ", ".join(f"{key} {value}" for key, value in FIGURES.items())
     if failures:
-        print(f"FAIL observation_unit: {failures} of {len(lines)} failed; {figures}")
+        print(f"FAIL observation_{args.suite}: {failures} of {len(lines)} failed; {figures}")
         sys.exit(1)
-    print(f"PASS observation_unit: {len(lines)} checks; {figures}")
+    print(f"PASS observation_{args.suite}: {len(lines)} checks; {figures}")
 
 
 if __name__ == "__main__":

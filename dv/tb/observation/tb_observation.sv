@@ -76,6 +76,13 @@ module tb_observation;
     end
   end
   logic [1:0] slot;
+  logic align_start;
+  search_window_t search_window;
+  logic align_busy;
+  logic align_done;
+  logic align_fail;
+  err_e align_err;
+  align_update_t align_update;
 
   ozk_observation #(
       .CHAINS(CHAINS)
@@ -113,6 +120,13 @@ module tb_observation;
       .o_rep_last        (rep_last),
       .o_rep_decide      (rep_decide),
       .i_rep_reject      (rep_reject),
+      .i_align_start     (align_start),
+      .i_search_window   (search_window),
+      .o_align_busy      (align_busy),
+      .o_align_done      (align_done),
+      .o_align_fail      (align_fail),
+      .o_align_err       (align_err),
+      .o_align_update    (align_update),
       .i_cond_start      (cond_start),
       .i_cond_play_buffer(cond_play_buffer),
       .i_cond_log2_n     (cond_log2_n),
@@ -147,6 +161,7 @@ module tb_observation;
   int dump_words = 0;
   int abort_at = -1;
   int reject_at = -1;
+  int align_at = -1;
 
   logic [STIM_W-1:0] stim[MAX_CLOCKS];
   logic [PRELOAD_W-1:0] preload[MAX_PRELOAD];
@@ -324,6 +339,7 @@ module tb_observation;
     void'($value$plusargs("dump=%d", dump_words));
     void'($value$plusargs("abort_at=%d", abort_at));
     void'($value$plusargs("reject_at=%d", reject_at));
+    void'($value$plusargs("align_at=%d", align_at));
 
     cap_cfg = '0;
     align   = '0;
@@ -331,6 +347,9 @@ module tb_observation;
     if ($value$plusargs("watchdog=%d", value)) cap_cfg.watchdog = 32'(value);
     if ($value$plusargs("limit=%d", value)) cap_cfg.reject_limit = 8'(value);
     if ($value$plusargs("blank=%d", value)) cap_cfg.blank_threshold = 32'(value);
+    cap_cfg.slip_coherence = 16'h4000;
+    if ($value$plusargs("coherence=%d", value)) cap_cfg.slip_coherence = 16'(value);
+    if ($value$plusargs("known=%d", value)) align.known = value != 0;
     if ($value$plusargs("delay=%d", value)) align.delay = ALIGN_DELAY_W'(value);
     if ($value$plusargs("frac=%d", value)) align.frac = ALIGN_FRAC_W'(value);
     if ($value$plusargs("gain_i=%d", value)) align.gain_i = ALIGN_GAIN_W'(value);
@@ -358,6 +377,10 @@ module tb_observation;
     cap_start = 1'b0;
     cap_abort = 1'b0;
     cond_start = 1'b0;
+    align_start = 1'b0;
+    search_window = '0;
+    if ($value$plusargs("window_start=%d", value)) search_window.start = ALIGN_DELAY_W'(value);
+    if ($value$plusargs("window_lags=%d", value)) search_window.lags = SEARCH_LAGS_W'(value);
     apb_req = '0;
     random_req = '0;
 
@@ -412,6 +435,21 @@ module tb_observation;
     play_valid <= 1'b0;
     orx.valid  <= 1'b0;
     do @(posedge clk); while (cap_busy);
+
+    // alignment estimation
+    if (align_at >= 0) begin
+      repeat (align_at) @(posedge clk);
+      $fwrite(event_file, "align_start %0d\n", cycle + 1);
+      align_start <= 1'b1;
+      @(posedge clk);
+      align_start <= 1'b0;
+      do @(posedge clk); while (!align_update.valid);
+      $fwrite(event_file, "align %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle, align_done, align_fail,
+              align_err, align_update.chain, align_update.value.known, align_update.value.delay,
+              align_update.value.frac);
+      @(posedge clk);
+      if (align_busy) $fatal(1, "alignment still busy after its result");
+    end
 
     // conditioned read stream
     if (cond_at >= 0) begin

@@ -1,0 +1,494 @@
+module ozk_obs_slip
+  import ozk_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic i_start,
+    input logic i_abort,
+    input cap_mode_e i_mode,
+    input logic i_known,
+    input logic [ALIGN_DELAY_W-1:0] i_delay,
+    input logic [3:0] i_log2_n,
+    input logic [SLIP_LAGS-1:0][SLIP_PATTERN_W-1:0] i_pattern,
+    input logic [15:0] i_coherence,
+
+    input logic i_rep_valid,
+    input logic i_rep_first,
+    input logic i_rep_last,
+    input logic [CAP_INDEX_W-1:0] i_rep_index,
+
+    input logic i_word_valid,
+    input logic i_word_summed,
+    input logic [CAP_WORD_SAMPLES*2*ORX_W-1:0] i_orx_word,
+    input logic [OBS_WORD_W-1:0] i_sum_word,
+
+    output cap_req_t o_ref_req,
+    input  cap_rsp_t i_ref_rsp,
+    output logic     o_ref_active,
+
+    output logic o_slip
+);
+
+  localparam int WORD_LSB = $clog2(CAP_WORD_SAMPLES);
+  localparam int WORD_DELAY = 7;
+  localparam int TAIL_WORDS = 4;
+  localparam int FIRST_USED = 1;
+  localparam int LAST_USED = CAP_WORD_SAMPLES - 2;
+  localparam int USED = LAST_USED - FIRST_USED + 1;
+  localparam int PHASES = SLIP_LAGS + 1;
+  localparam int ENERGY_PHASE = SLIP_LAGS;
+  localparam int OPERAND_W = SAMPLE_W;
+  localparam int MULT_W = 2 * OPERAND_W;
+  localparam int TERM_W = MULT_W + 1;
+  localparam int PART_W = TERM_W + 1;
+  localparam int TOTAL_W = PART_W + 2;
+  localparam int CORR_W = 48;
+  localparam int CORR_MAG_W = CORR_W - 1;
+  localparam int POS_W = $clog2(CORR_W);
+  localparam int MANT_W = 16;
+  localparam int SQUARE_W = 2 * MANT_W;
+  localparam int LAG_POWER_W = SQUARE_W + 1;
+  localparam int SCORE_W = SQUARE_W + SLIP_PATTERN_W;
+  localparam int EXP_W = POS_W + 3;
+  localparam int DECISION_STAGES = 8;
+
+  typedef logic [POS_W-1:0] pos_t;
+
+  function automatic pos_t msb_index(input logic [CORR_MAG_W-1:0] value);
+    pos_t index;
+    index = '0;
+    for (int bit_index = 0; bit_index < CORR_MAG_W; bit_index++) begin
+      if (value[bit_index]) begin
+        index = pos_t'(bit_index);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic pos_t mantissa_shift(input pos_t index);
+    return index > pos_t'(MANT_W - 1) ? index - pos_t'(MANT_W - 1) : '0;
+  endfunction
+
+  // latched at the capture start
+  logic use_ref_r;
+  logic use_sum_r;
+  logic [ALIGN_DELAY_W-1:0] delay_r;
+  logic [CAP_ADDR_W-1:0] word_mask_r;
+  logic [CAP_INDEX_W-WORD_LSB-1:0] last_word_r;
+  logic [WORD_LSB-1:0] ref_offset_r;
+  logic [SLIP_LAGS-1:0][SLIP_PATTERN_W-1:0] pattern_r;
+  logic [15:0] coherence_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      use_ref_r <= 1'b0;
+      use_sum_r <= 1'b0;
+    end else if (i_start) begin
+      use_ref_r <= i_mode == CAP_MODE_AVERAGED && i_known;
+      use_sum_r <= i_mode == CAP_MODE_AVERAGED && !i_known;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      delay_r <= i_delay;
+      word_mask_r <= CAP_ADDR_W'((1 << (int'(i_log2_n) - WORD_LSB)) - 1);
+      last_word_r <= (CAP_INDEX_W - WORD_LSB)'((1 << (int'(i_log2_n) - WORD_LSB)) - TAIL_WORDS - 1);
+      ref_offset_r <= WORD_LSB'(-i_delay);
+      pattern_r <= i_pattern;
+      coherence_r <= i_coherence;
+    end
+  end
+
+  // words of a repetition
+  logic word_start;
+  logic [CAP_INDEX_W-WORD_LSB-1:0] word_count_r;
+  logic word_used;
+  logic [WORD_DELAY-1:0] used_pipe_r;
+
+  assign word_start = i_rep_valid && i_rep_index[WORD_LSB-1:0] == '0;
+  assign word_used = word_start && (use_ref_r || use_sum_r) && !i_rep_first
+      && word_count_r <= last_word_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      word_count_r <= '0;
+      used_pipe_r  <= '0;
+    end else begin
+      if (word_start) begin
+        word_count_r <= i_rep_first ? (CAP_INDEX_W - WORD_LSB)'(1) : word_count_r + 1'b1;
+      end
+      used_pipe_r <= {used_pipe_r[WORD_DELAY-2:0], word_used};
+    end
+  end
+
+  // REF word after the one holding sample index - D
+  logic ref_req_r;
+  logic [CAP_ADDR_W-1:0] ref_addr_r;
+  logic [CAP_INDEX_W-WORD_LSB-1:0] ref_word;
+  logic [REF_WORD_W-1:0] ref_new_r;
+  logic [REF_WORD_W-1:0] ref_old_r;
+
+  // a word starts on a multiple of 8, so index - D lies in word index/8 - ceil(D/8)
+  assign ref_word = i_rep_index[CAP_INDEX_W-1:WORD_LSB]
+      - (CAP_INDEX_W - WORD_LSB)'((delay_r + ALIGN_DELAY_W'(CAP_WORD_SAMPLES - 1)) >> WORD_LSB);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_req_r <= 1'b0;
+    end else if (word_start && use_ref_r) begin
+      ref_req_r <= 1'b1;
+    end else if (i_ref_rsp.gnt) begin
+      ref_req_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (word_start && use_ref_r) begin
+      ref_addr_r <= (ref_word + 1'b1) & word_mask_r;
+    end
+    if (i_ref_rsp.rvalid) begin
+      ref_old_r <= ref_new_r;
+      ref_new_r <= i_ref_rsp.rdata[REF_WORD_W-1:0];
+    end
+  end
+
+  assign o_ref_req.req = ref_req_r;
+  assign o_ref_req.we = 1'b0;
+  assign o_ref_req.mem = CAP_MEM_REF;
+  assign o_ref_req.addr = ref_addr_r;
+  assign o_ref_req.wdata = '0;
+  assign o_ref_active = use_ref_r;
+
+  // operands of one word, taken on the clock the capture adds it
+  logic [2*REF_WORD_W-1:0] ref_pair_words;
+  logic [REF_WORD_W-1:0] ref_window;
+  iq_t [CAP_WORD_SAMPLES-1:0] window_r;
+  iq_t [CAP_WORD_SAMPLES-1:0] orx_r;
+  logic load;
+  logic [1:0] phase_r;
+  logic phase_run_r;
+
+  assign ref_pair_words = {ref_new_r, ref_old_r};
+  assign ref_window = ref_pair_words[ref_offset_r*2*SAMPLE_W+:REF_WORD_W];
+  assign load = used_pipe_r[WORD_DELAY-1] && i_word_valid && (use_ref_r || i_word_summed);
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      for (int s = 0; s < CAP_WORD_SAMPLES; s++) begin
+        orx_r[s].i <= SAMPLE_W'($signed(i_orx_word[s*2*ORX_W+ORX_W+:ORX_W]));
+        orx_r[s].q <= SAMPLE_W'($signed(i_orx_word[s*2*ORX_W+:ORX_W]));
+        if (use_ref_r) begin
+          window_r[s] <= ref_window[s*2*SAMPLE_W+:2*SAMPLE_W];
+        end else begin
+          // the committed sum keeps its top 16 bits
+          window_r[s].i <= i_sum_word[s*2*ACC_W+2*ACC_W-SAMPLE_W+:SAMPLE_W];
+          window_r[s].q <= i_sum_word[s*2*ACC_W+ACC_W-SAMPLE_W+:SAMPLE_W];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r <= '0;
+      phase_run_r <= 1'b0;
+    end else if (load) begin
+      phase_r <= '0;
+      phase_run_r <= 1'b1;
+    end else if (phase_run_r) begin
+      phase_r <= phase_r + 1'b1;
+      phase_run_r <= phase_r != 2'(PHASES - 1);
+    end
+  end
+
+  // one lag a clock, then the two energies
+  logic signed [USED-1:0][3:0][OPERAND_W-1:0] left_r;
+  logic signed [USED-1:0][3:0][OPERAND_W-1:0] right_r;
+  logic [4:0] operand_valid_r;
+  logic [4:0][1:0] operand_phase_r;
+
+  iq_t [USED-1:0] lagged;
+
+  always_comb begin
+    for (int j = 0; j < USED; j++) begin
+      case (phase_r)
+        2'd0: lagged[j] = window_r[j+FIRST_USED+1];
+        2'd1: lagged[j] = window_r[j+FIRST_USED];
+        default: lagged[j] = window_r[j+FIRST_USED-1];
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < USED; j++) begin
+      if (phase_r == 2'(ENERGY_PHASE)) begin
+        left_r[j] <= {
+          orx_r[j+FIRST_USED].i,
+          orx_r[j+FIRST_USED].q,
+          window_r[j+FIRST_USED].i,
+          window_r[j+FIRST_USED].q
+        };
+        right_r[j] <= {
+          orx_r[j+FIRST_USED].i,
+          orx_r[j+FIRST_USED].q,
+          window_r[j+FIRST_USED].i,
+          window_r[j+FIRST_USED].q
+        };
+      end else begin
+        // lag l pairs y(j) with the window sample j - l, phase 0 being l = -1
+        left_r[j] <= {
+          orx_r[j+FIRST_USED].i, orx_r[j+FIRST_USED].q, orx_r[j+FIRST_USED].q, orx_r[j+FIRST_USED].i
+        };
+        right_r[j] <= {lagged[j].i, lagged[j].q, lagged[j].i, lagged[j].q};
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      operand_valid_r <= '0;
+    end else begin
+      operand_valid_r <= {operand_valid_r[3:0], phase_run_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    operand_phase_r <= {operand_phase_r[3:0], phase_r};
+  end
+
+  // products, per-sample terms, sums
+  logic signed [USED-1:0][3:0][MULT_W-1:0] product_r;
+  logic signed [USED-1:0][1:0][TERM_W-1:0] term_r;
+  logic signed [2:0][1:0][PART_W-1:0] part_r;
+  logic signed [1:0][TOTAL_W-1:0] total_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < USED; j++) begin
+      for (int k = 0; k < 4; k++) begin
+        product_r[j][k] <= $signed(left_r[j][k]) * $signed(right_r[j][k]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < USED; j++) begin
+      term_r[j][1] <= TERM_W'($signed(product_r[j][3])) + TERM_W'($signed(product_r[j][2]));
+      if (operand_phase_r[1] == 2'(ENERGY_PHASE)) begin
+        term_r[j][0] <= TERM_W'($signed(product_r[j][1])) + TERM_W'($signed(product_r[j][0]));
+      end else begin
+        term_r[j][0] <= TERM_W'($signed(product_r[j][1])) - TERM_W'($signed(product_r[j][0]));
+      end
+    end
+    for (int p = 0; p < 3; p++) begin
+      for (int c = 0; c < 2; c++) begin
+        part_r[p][c] <= PART_W'($signed(term_r[2*p][c])) + PART_W'($signed(term_r[2*p+1][c]));
+      end
+    end
+    for (int c = 0; c < 2; c++) begin
+      total_r[c] <= TOTAL_W'($signed(part_r[0][c])) + TOTAL_W'($signed(part_r[1][c])) +
+          TOTAL_W'($signed(part_r[2][c]));
+    end
+  end
+
+  // accumulators: real and imaginary part per lag, then y and window energy
+  logic signed [PHASES-1:0][1:0][CORR_W-1:0] acc_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_rep_first) begin
+      acc_r <= '0;
+    end else if (operand_valid_r[4]) begin
+      for (int c = 0; c < 2; c++) begin
+        acc_r[operand_phase_r[4]][c] <= acc_r[operand_phase_r[4]][c] + CORR_W'($signed(total_r[c]));
+      end
+    end
+  end
+
+  // decision, a fixed number of clocks after the last pair
+  logic [DECISION_STAGES-1:0] stage_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_r <= '0;
+    end else begin
+      stage_r <= {stage_r[DECISION_STAGES-2:0], i_rep_last && (use_ref_r || use_sum_r)};
+    end
+  end
+
+  // magnitudes, ones' complement for negative parts
+  logic [SLIP_LAGS-1:0][1:0][CORR_MAG_W-1:0] corr_mag_r;
+  logic [CORR_MAG_W-1:0] y_energy_r;
+  logic [CORR_MAG_W-1:0] w_energy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_rep_last) begin
+      for (int l = 0; l < SLIP_LAGS; l++) begin
+        for (int c = 0; c < 2; c++) begin
+          corr_mag_r[l][c] <= acc_r[l][c][CORR_MAG_W-1:0] ^ {CORR_MAG_W{acc_r[l][c][CORR_W-1]}};
+        end
+      end
+      y_energy_r <= acc_r[ENERGY_PHASE][1][CORR_MAG_W-1:0];
+      w_energy_r <= acc_r[ENERGY_PHASE][0][CORR_MAG_W-1:0];
+    end
+  end
+
+  // leading ones
+  logic [CORR_MAG_W-1:0] corr_any;
+  pos_t corr_shift_r;
+  pos_t y_shift_r;
+  pos_t w_shift_r;
+
+  always_comb begin
+    corr_any = '0;
+    for (int l = 0; l < SLIP_LAGS; l++) begin
+      corr_any |= corr_mag_r[l][0] | corr_mag_r[l][1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stage_r[0]) begin
+      corr_shift_r <= mantissa_shift(msb_index(corr_any));
+      y_shift_r <= mantissa_shift(msb_index(y_energy_r));
+      w_shift_r <= mantissa_shift(msb_index(w_energy_r));
+    end
+  end
+
+  // 16-bit mantissas
+  logic [SLIP_LAGS-1:0][1:0][MANT_W-1:0] corr_mant_r;
+  logic [MANT_W-1:0] y_mant_r;
+  logic [MANT_W-1:0] w_mant_r;
+  logic [EXP_W-1:0] rhs_exp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (stage_r[1]) begin
+      for (int l = 0; l < SLIP_LAGS; l++) begin
+        for (int c = 0; c < 2; c++) begin
+          corr_mant_r[l][c] <= MANT_W'(corr_mag_r[l][c] >> corr_shift_r);
+        end
+      end
+      y_mant_r  <= MANT_W'(y_energy_r >> y_shift_r);
+      w_mant_r  <= MANT_W'(w_energy_r >> w_shift_r);
+      rhs_exp_r <= EXP_W'(y_shift_r) + EXP_W'(w_shift_r) + EXP_W'(1);
+    end
+  end
+
+  // squares and the energy product
+  logic [SLIP_LAGS-1:0][1:0][SQUARE_W-1:0] corr_square_r;
+  logic [MANT_W-1:0] energy_product_r;
+
+  always_ff @(posedge i_clk) begin
+    if (stage_r[2]) begin
+      for (int l = 0; l < SLIP_LAGS; l++) begin
+        for (int c = 0; c < 2; c++) begin
+          corr_square_r[l][c] <= corr_mant_r[l][c] * corr_mant_r[l][c];
+        end
+      end
+      energy_product_r <= MANT_W'((SQUARE_W'(y_mant_r) * SQUARE_W'(w_mant_r)) >> MANT_W);
+    end
+  end
+
+  // |c|^2 per lag; the coherence limit is scaled by 2^(rhs_exp - 16) relative to it
+  logic [SLIP_LAGS-1:0][LAG_POWER_W-1:0] power_r;
+  logic [MANT_W-1:0] energy_top_r;
+
+  always_ff @(posedge i_clk) begin
+    if (stage_r[3]) begin
+      for (int l = 0; l < SLIP_LAGS; l++) begin
+        power_r[l] <= LAG_POWER_W'(corr_square_r[l][0]) + LAG_POWER_W'(corr_square_r[l][1]);
+      end
+      energy_top_r <= energy_product_r;
+    end
+  end
+
+  logic [SLIP_LAGS-1:0][MANT_W-1:0] power_top_r;
+  logic [SQUARE_W-1:0] limit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (stage_r[4]) begin
+      for (int l = 0; l < SLIP_LAGS; l++) begin
+        power_top_r[l] <= power_r[l][LAG_POWER_W-1-:MANT_W];
+      end
+      limit_r <= coherence_r * energy_top_r;
+    end
+  end
+
+  // lag-0 power against the limit, both as leading-one exponent and mantissa
+  localparam int LAG_EARLY = 0;
+  localparam int LAG_CENTER = 1;
+  localparam int LAG_LATE = 2;
+  localparam int WIDE_W = LAG_POWER_W + 1;
+
+  logic [SLIP_LAGS-1:0][SQUARE_W-1:0] power_square_r;
+  logic [EXP_W-1:0] center_exp_r;
+  logic [EXP_W-1:0] limit_exp_r;
+  logic [WIDE_W-1:0] center_norm_r;
+  logic [WIDE_W-1:0] limit_norm_r;
+  logic center_zero_r;
+  logic limit_zero_r;
+  pos_t center_msb;
+  pos_t limit_msb;
+
+  assign center_msb = msb_index(CORR_MAG_W'(power_r[LAG_CENTER]));
+  assign limit_msb  = msb_index(CORR_MAG_W'(limit_r));
+
+  always_ff @(posedge i_clk) begin
+    if (stage_r[5]) begin
+      for (int l = 0; l < SLIP_LAGS; l++) begin
+        power_square_r[l] <= power_top_r[l] * power_top_r[l];
+      end
+      center_exp_r  <= EXP_W'(center_msb) + EXP_W'(corr_shift_r) + EXP_W'(corr_shift_r);
+      limit_exp_r   <= EXP_W'(limit_msb) + rhs_exp_r;
+      center_norm_r <= WIDE_W'(power_r[LAG_CENTER]) << (pos_t'(WIDE_W - 1) - center_msb);
+      limit_norm_r  <= WIDE_W'(limit_r) << (pos_t'(WIDE_W - 1) - limit_msb);
+      center_zero_r <= power_r[LAG_CENTER] == '0;
+      limit_zero_r  <= limit_r == '0;
+    end
+  end
+
+  // match against the stored pattern, shifted one sample either way
+  logic [SCORE_W-1:0] late_shifted_r;
+  logic [SCORE_W-1:0] late_kept_r;
+  logic [SCORE_W-1:0] early_shifted_r;
+  logic [SCORE_W-1:0] early_kept_r;
+  logic coherent_r;
+
+  always_ff @(posedge i_clk) begin
+    if (stage_r[6]) begin
+      late_shifted_r <= power_square_r[LAG_LATE] * pattern_r[LAG_EARLY];
+      late_kept_r <= power_square_r[LAG_CENTER] * pattern_r[LAG_LATE];
+      early_shifted_r <= power_square_r[LAG_EARLY] * pattern_r[LAG_LATE];
+      early_kept_r <= power_square_r[LAG_CENTER] * pattern_r[LAG_EARLY];
+      coherent_r <= !center_zero_r && (limit_zero_r || center_exp_r > limit_exp_r
+          || center_exp_r == limit_exp_r && center_norm_r > limit_norm_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_rep_first) begin
+      o_slip <= 1'b0;
+    end else if (stage_r[7] && coherent_r
+        && (late_shifted_r > late_kept_r || early_shifted_r > early_kept_r)) begin
+      o_slip <= 1'b1;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_word_on_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      used_pipe_r[WORD_DELAY-1] |-> i_word_valid);
+
+  a_ref_not_overrun :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ref_req_r && !i_ref_rsp.gnt |-> !(word_start && use_ref_r));
+
+  a_engine_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load |-> !phase_run_r || phase_r == 2'(PHASES - 1));
+
+  a_decided_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rep_last |-> !(|stage_r) && !phase_run_r && operand_valid_r == '0);
+`endif
+
+endmodule
