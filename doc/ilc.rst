@@ -30,6 +30,7 @@ yd, u, y_norm in passes      Q2.16   as delivered by the read stream
 error e = yd - y_norm        Q2.16   saturated to +-131071 per component
 gamma, beta, init gain       Q3.13   unsigned, 1.0 is 8192
 rho                          Q4.12   unsigned, 1.0 is 4096
+Jmin, Jmax                   Q4.12   unsigned, 1.0 is 4096
 amp_threshold, pa_max        Q1.15   magnitudes with the LSB of a sample
 error and reference norms    FP32    sum of squared magnitudes, full scale 1.0
 ===========================  ======  ========================================
@@ -76,11 +77,11 @@ A pass is started by ``i_pass_start`` with its kind, iteration number, source
 and destination buffers, N, L and capture mode. These and the unit
 configuration (``i_cfg``, ``i_align``) are latched on the start clock, and
 ``i_pass_start`` is ignored while ``o_pass_busy`` is high. Two clocks later
-the pass pulses ``o_cond_start``. The source buffer, N, L and mode stay on
-the ``o_cond_*`` outputs for the whole pass. The read stream must start on a
-word boundary and deliver consecutive indices at one pair per clock. A lane
-whose ``use_sample`` bit is low is left out of both norms, and its error is
-taken as zero.
+the pass pulses ``o_cond_start``, unless it waits for the automatic step. The
+source buffer, N, L and mode stay on the ``o_cond_*`` outputs for the whole
+pass. The read stream must start on a word boundary and deliver consecutive
+indices at one pair per clock. A lane whose ``use_sample`` bit is low is left
+out of both norms, and its error is taken as zero.
 
 ===========  ==================================  ======  ====
 Kind         Written into the destination        Norms   Clip
@@ -111,8 +112,8 @@ and one Newton step (about 16 significant bits). The ratio saturates at
 +-8 per component (Q4.14), and ``e * u / y_norm`` saturates at +-2 per
 component before it is multiplied by beta. Where ``|y_norm|^2 < 4 *
 amp_threshold^2`` in Q2.16 units, or ``y_norm`` is zero, the linear law with
-gamma is used instead. The step gamma is ``align_t.step`` of the chain and
-beta is ``ilc_cfg_t.beta``.
+gamma is used instead. The step gamma is ``align_t.step`` of the chain, or
+the automatic step described below, and beta is ``ilc_cfg_t.beta``.
 
 Clip
 ~~~~
@@ -155,9 +156,90 @@ identification. It clears the halvings and the stored norm, and no check
 runs.
 
 ``o_step_used`` reports the step that the last update or tracking pass
-applied, beta for the gain law and gamma otherwise. ``o_halvings`` counts the
+applied, beta for the gain law and gamma otherwise. It changes when such a
+pass ends with done or with a divergence failure. ``o_halvings`` counts the
 halvings of the current identification. ``o_pass_err`` keeps the reason of
 the last failure.
+
+Automatic step
+~~~~~~~~~~~~~~
+
+When ``ilc_cfg_t.auto_step`` is set, an update pass takes gamma from
+``ozk_ilc_step`` instead of ``align_t.step``. The observation unit measures
+the smallest and largest normalized gain (Jmin and Jmax) during the gain
+estimate of the first capture of an identification, before the first update
+pass. It gives them on ``i_jmin`` and ``i_jmax`` in unsigned Q4.12
+(``loop_gain_t``) with a one-clock ``i_gain_extremes_valid``. The step is
+formed by the sequential divider as
+
+``gamma = min(65535, floor(2^26 / (Jmin + Jmax)))``
+
+in Q3.13, so the step is rounded down. A sum of 1024 or less, which means
+Jmin + Jmax at or below 0.25, saturates to 65535, and so does a zero sum. The
+largest sum (2 * 65535) gives 512. The result is placed on ``o_auto_step``
+with a one-clock ``o_auto_step_valid`` exactly 30 clocks after the
+``i_gain_extremes_valid`` clock, and it holds until the next result. The
+sequencer can store it into the chain's ``align_t.step`` so that tracking uses
+it later. A new pair that arrives while a division runs is divided next, and
+only its result is published.
+
+The engine uses the result from its ``o_auto_step_valid`` until the next init
+pass start, abort or reset. An update pass that starts while a division runs
+waits for it before ``o_cond_start``, by at most 30 clocks. If no result is in
+force, the pass uses ``align_t.step``. The automatic step is halved on a
+divergence like a programmed one and is reported on ``o_step_used``. A
+tracking pass always uses ``align_t.step``.
+
+Abort
+-----
+
+A one-clock pulse on ``i_abort`` stops the playback and any pass, whatever
+its state. The stopped pass raises neither ``o_pass_done`` nor
+``o_pass_fail``, moves no playback buffer, and leaves the norms,
+``o_step_used`` and ``o_pass_err`` unchanged. The abort also clears the
+halvings and the stored error norm, so the next update pass runs no
+divergence check, and it drops a division of the automatic step in progress.
+An abort wins over a start on the same clock.
+
+The bounds below count clocks after the clock on which ``i_abort`` is high.
+
+============================================  ======
+Event                                         Clocks
+============================================  ======
+``o_play.valid`` and ``o_play_active`` low    1
+playback read request withdrawn               4
+``o_pass_busy`` low                           4
+============================================  ======
+
+A playback start is accepted on the first clock after the abort, and a pass
+start on the first clock with ``o_pass_busy`` low. Capture memory requests
+end as follows:
+
+* A playback read request that waits for its grant is held until granted, as
+  the memory protocol requires, and its data is dropped. Read data already on
+  its way is dropped too.
+* A pass write request that waits for its grant is held until granted, so the
+  word is written whole. This wait is the only reason ``o_pass_busy`` can stay
+  high for more than 1 clock. The word queued behind it and a partly assembled
+  word are dropped.
+* The destination PLAY buffer is left holding some words of u(k+1) among older
+  ones. No other buffer is written.
+
+The conditioned read stream has no stop input. The engine ignores stream
+pairs while it is idle, so the stream of a stopped pass may run out. Because
+the pairs carry no pass tag, the next pass must not be started before that
+stream has ended (``o_cond_busy`` of the observation unit low).
+
+Stream watchdog
+~~~~~~~~~~~~~~~
+
+A pass counts the clocks without a stream pair from ``o_cond_start`` until
+its last pair has arrived. After 256 such clocks it stops as an abort would and
+ends with ``o_pass_fail`` and ``ERR_CAP_WATCHDOG``, keeping its halvings.
+When no pair arrives at all, ``o_pass_fail`` is high 257 clocks after the
+``o_cond_start`` clock, and a write that is still waiting can delay it by up
+to 4 clocks more. The stream normally starts 54 clocks after ``o_cond_start``
+and never pauses, so the watchdog only ends a pass whose stream has failed.
 
 Ports
 -----
@@ -167,6 +249,7 @@ Port                   Dir  Type           Description
 =====================  ===  =============  ==========================================
 i_clk                  in   1              clock
 i_rst_n                in   1              synchronous reset, active low
+i_abort                in   1              stop the playback and any pass, one clock
 i_play_start           in   1              start playback
 i_play_source          in   cap_mem_e      REF, PLAY0 or PLAY1
 i_play_log2_n          in   4              log2 N, 10 to 13
@@ -204,6 +287,11 @@ o_err_norm             out  fp32_t         error norm of the last pass
 o_ref_norm             out  fp32_t         reference norm of the last pass
 o_step_used            out  16             step of the last update or tracking pass
 o_halvings             out  2              halvings in this identification
+i_gain_extremes_valid  in   1              Jmin and Jmax valid, one clock
+i_jmin                 in   loop_gain_t    smallest normalized gain, Q4.12
+i_jmax                 in   loop_gain_t    largest normalized gain, Q4.12
+o_auto_step            out  16             automatic gamma, Q3.13
+o_auto_step_valid      out  1              pulse, new ``o_auto_step``
 =====================  ===  =============  ==========================================
 
 Microarchitecture
@@ -228,6 +316,7 @@ ozk_ilc_clip           magnitude clip for one sample              9
 ozk_ilc_writer         4 pairs into a word, 2-word write queue
 ozk_norm_acc           sum of squares and FP32 conversion         8
 ozk_ilc_diverge        divergence comparison                      4
+ozk_ilc_step           automatic step, sum and 27-bit division    30
 =====================  =========================================  =======
 
 A pass run takes N/2 clocks of stream plus the stream's own start latency and
@@ -241,23 +330,44 @@ The unit testbench (``make test-ilc_unit``) drives ``ozk_ilc`` with a
 behavioral capture memory that grants the playback in slot 0 and the pass
 writes in slot 2, and with a behavioral read stream. Its expected values come
 from ``dv/tb/ilc/ilc_cases.py``: exact integer models of the linear law, the
-clip, the tracking pass, the norms and the divergence check, and a
-floating-point model of the gain law. The sequence runs an init pass, a
-linear identification with one rescued and one aborted divergence, a gain-law
+clip, the tracking pass, the norms, the divergence check and the automatic
+step, and a floating-point model of the gain law. The automatic step model is
+also compared with the adaptation model of the reference model package.
+
+The sequence first checks the automatic step for 20 pairs of Jmin and Jmax,
+among them both saturating ends, then a second pair given during a division
+and an abort during a division. It then runs an init pass, a linear
+identification with one rescued and one aborted divergence, a gain-law
 identification with beta halved, a tracking pass with unused samples, an
-NMSE pass of 8192 samples with saturated errors, two norms that differ only
-in the low mantissa bits, and a reset in mid-pass followed by a start on the
-first clock after it. Playback is checked on every clock for gaps, index,
-first flag, data and buffer switches.
+NMSE pass of 8192 samples with saturated errors, and two norms that differ
+only in the low mantissa bits. Three update passes with automatic step follow,
+one with no result in force and two with the step register at 0 and at
+3/Jmax, where the gains are given one clock before the start.
+
+Every pass kind is then aborted at seven points: a random clock, the two
+clocks after the start, the wait for the stream, mid-stream, while a write
+waits for its slot, and the end check. The stream is either cut at the abort
+or left to run out, and the playback is restarted on the next clock or with
+the following pass. Every abort is followed by the same pass, started on the
+first clock allowed and checked in full. The playback alone is aborted four
+times. Each pass kind then meets a stream that never starts. Last comes a
+reset in mid-pass followed by a start on the first clock after it. Playback
+is checked on every clock for gaps, index, first flag, data and buffer
+switches.
 
 ===========================================  ==========================
 Check                                        Result
 ===========================================  ==========================
-linear, init, clip, track samples            exact, 9229 samples
+linear, init, clip, track samples            exact, 38925 samples
 gain-law samples                             within 1 LSB (limit 4)
 clipped magnitude above LIM                  none
-norms and divergence decisions               exact, 13 pass runs
-playback gaps or wrong pairs                 none in 15026 pairs
+norms and divergence decisions               exact, 50 passes
+playback gaps or wrong pairs                 none in 85909 pairs
 buffer switch after ``o_pass_done``          17 clocks at most
 pass overhead per run                        44 clocks at most
+automatic step                               exact, 20 pairs, 30 clocks
+aborts with done, fail or a late write       none in 32 aborts
+``o_pass_busy`` after ``i_abort``            3 clocks at most (limit 4)
+playback request after ``i_abort``           4 clocks at most (limit 4)
+stream watchdog failure                      257 clocks, 4 of 4 passes
 ===========================================  ==========================

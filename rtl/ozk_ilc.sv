@@ -3,6 +3,7 @@ module ozk_ilc
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_abort,
 
     input logic i_play_start,
     input cap_mem_e i_play_source,
@@ -43,11 +44,37 @@ module ozk_ilc
     output fp32_t o_err_norm,
     output fp32_t o_ref_norm,
     output logic [STEP_W-1:0] o_step_used,
-    output logic [ILC_HALVING_W-1:0] o_halvings
+    output logic [ILC_HALVING_W-1:0] o_halvings,
+
+    input logic i_gain_extremes_valid,
+    input loop_gain_t i_jmin,
+    input loop_gain_t i_jmax,
+    output logic [STEP_W-1:0] o_auto_step,
+    output logic o_auto_step_valid
 );
 
   logic switch_buffer;
   cap_mem_e switch_target;
+
+  // automatic step, forgotten at every init pass start
+  logic step_clear;
+  logic auto_known;
+  logic auto_busy;
+
+  assign step_clear = i_abort || (i_pass_start && !o_pass_busy && i_pass_kind == PASS_INIT);
+
+  ozk_ilc_step u_step (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(step_clear),
+      .i_valid(i_gain_extremes_valid),
+      .i_jmin (i_jmin),
+      .i_jmax (i_jmax),
+      .o_step (o_auto_step),
+      .o_valid(o_auto_step_valid),
+      .o_known(auto_known),
+      .o_busy (auto_busy)
+  );
 
   ozk_ilc_playback u_playback (
       .i_clk          (i_clk),
@@ -56,6 +83,7 @@ module ozk_ilc
       .i_source       (i_play_source),
       .i_log2_n       (i_play_log2_n),
       .i_stop         (i_play_stop),
+      .i_abort        (i_abort),
       .i_switch       (switch_buffer),
       .i_switch_buffer(switch_target),
       .o_req          (o_cap_play_req),
@@ -71,6 +99,7 @@ module ozk_ilc
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_start           (i_pass_start),
+      .i_abort           (i_abort),
       .i_kind            (i_pass_kind),
       .i_iteration       (i_pass_iteration),
       .i_src             (i_pass_src),
@@ -80,6 +109,9 @@ module ozk_ilc
       .i_mode            (i_pass_mode),
       .i_cfg             (i_cfg),
       .i_align           (i_align),
+      .i_auto_step       (o_auto_step),
+      .i_auto_known      (auto_known),
+      .i_auto_busy       (auto_busy),
       .o_cond_start      (o_cond_start),
       .o_cond_play_buffer(o_cond_play_buffer),
       .o_cond_log2_n     (o_cond_log2_n),
@@ -112,6 +144,45 @@ module ozk_ilc
   endproperty
   a_switch_after_update :
   assert property (p_switch_after_update);
+
+  // an abort ends the pass within PASS_ABORT_CLOCKS and the playback on the next clock
+  localparam int PASS_ABORT_CLOCKS = CAP_SLOTS;
+  localparam int ABORT_COUNT_W = $clog2(PASS_ABORT_CLOCKS + 2);
+
+  logic [ABORT_COUNT_W-1:0] since_abort_r;
+  logic abort_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_seen_r  <= 1'b0;
+      since_abort_r <= '0;
+    end else if (i_abort) begin
+      abort_seen_r  <= 1'b1;
+      since_abort_r <= ABORT_COUNT_W'(1);
+    end else if (abort_seen_r && o_pass_busy) begin
+      since_abort_r <= since_abort_r + 1'b1;
+    end else begin
+      abort_seen_r <= 1'b0;
+    end
+  end
+
+  property p_abort_ends_pass;
+    @(posedge i_clk) disable iff (!i_rst_n) abort_seen_r |-> since_abort_r <= ABORT_COUNT_W'(PASS_ABORT_CLOCKS);
+  endproperty
+  a_abort_ends_pass :
+  assert property (p_abort_ends_pass);
+
+  property p_no_end_after_abort;
+    @(posedge i_clk) disable iff (!i_rst_n) i_abort |=> !o_pass_done && !o_pass_fail && !switch_buffer;
+  endproperty
+  a_no_end_after_abort :
+  assert property (p_no_end_after_abort);
+
+  property p_abort_stops_playback;
+    @(posedge i_clk) disable iff (!i_rst_n) i_abort |=> !o_play.valid && !o_play_active;
+  endproperty
+  a_abort_stops_playback :
+  assert property (p_abort_stops_playback);
 `endif
 
 endmodule

@@ -7,6 +7,7 @@ module ozk_ilc_clip
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_flush,
 
     input logic i_enable,
     input logic [LIMIT_W-1:0] i_limit,
@@ -51,7 +52,7 @@ module ozk_ilc_clip
   logic [LATENCY-1:0] valid_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) valid_r <= '0;
+    if (!i_rst_n || i_flush) valid_r <= '0;
     else valid_r <= {valid_r[LATENCY-2:0], i_valid};
   end
 

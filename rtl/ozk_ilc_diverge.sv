@@ -6,6 +6,7 @@ module ozk_ilc_diverge
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_flush,
 
     input logic i_start,
     input logic [STEP_W-1:0] i_rho,
@@ -92,7 +93,7 @@ module ozk_ilc_diverge
   logic [2:0] valid_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) valid_r <= '0;
+    if (!i_rst_n || i_flush) valid_r <= '0;
     else valid_r <= {valid_r[1:0], i_start};
   end
 
@@ -101,7 +102,7 @@ module ozk_ilc_diverge
       o_valid <= 1'b0;
       o_diverged <= 1'b0;
     end else begin
-      o_valid <= valid_r[2];
+      o_valid <= valid_r[2] && !i_flush;
       if (valid_r[2]) begin
         if (error_zero_dd_r) o_diverged <= 1'b0;
         else if (prev_zero_dd_r || rho_zero_dd_r || above_d_r) o_diverged <= 1'b1;

@@ -7,6 +7,7 @@ module ozk_ilc_gain
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_flush,
 
     input logic [  STEP_W-1:0] i_beta,
     input logic [ENERGY_W-1:0] i_threshold_sq,
@@ -53,7 +54,7 @@ module ozk_ilc_gain
   logic [LATENCY-1:0] valid_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) valid_r <= '0;
+    if (!i_rst_n || i_flush) valid_r <= '0;
     else valid_r <= {valid_r[LATENCY-2:0], i_valid};
   end
 

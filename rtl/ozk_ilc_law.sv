@@ -7,6 +7,7 @@ module ozk_ilc_law
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_flush,
 
     input logic i_gain_law,
     input logic i_clip,
@@ -82,7 +83,7 @@ module ozk_ilc_law
     end
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) valid_1_r <= 1'b0;
+      if (!i_rst_n || i_flush) valid_1_r <= 1'b0;
       else valid_1_r <= i_valid;
     end
 
@@ -104,7 +105,7 @@ module ozk_ilc_law
     end
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) valid_2_r <= 1'b0;
+      if (!i_rst_n || i_flush) valid_2_r <= 1'b0;
       else valid_2_r <= valid_1_r;
     end
 
@@ -123,6 +124,7 @@ module ozk_ilc_law
     ) u_gain (
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
+        .i_flush       (i_flush),
         .i_beta        (i_beta),
         .i_threshold_sq(i_threshold_sq),
         .i_valid       (valid_2_r),
@@ -154,7 +156,7 @@ module ozk_ilc_law
     end
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) valid_4_r <= 1'b0;
+      if (!i_rst_n || i_flush) valid_4_r <= 1'b0;
       else valid_4_r <= valid_3;
     end
 
@@ -164,6 +166,7 @@ module ozk_ilc_law
     ) u_clip (
         .i_clk     (i_clk),
         .i_rst_n   (i_rst_n),
+        .i_flush   (i_flush),
         .i_enable  (i_clip),
         .i_limit   (i_limit),
         .i_limit_sq(i_limit_sq),
@@ -180,7 +183,7 @@ module ozk_ilc_law
   logic valid_out_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) valid_out_r <= 1'b0;
+    if (!i_rst_n || i_flush) valid_out_r <= 1'b0;
     else valid_out_r <= clip_valid[0];
   end
 

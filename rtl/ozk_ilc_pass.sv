@@ -5,6 +5,7 @@ module ozk_ilc_pass
     input logic i_rst_n,
 
     input logic i_start,
+    input logic i_abort,
     input ilc_pass_e i_kind,
     input logic [ILC_ITER_W-1:0] i_iteration,
     input cap_mem_e i_src,
@@ -16,6 +17,9 @@ module ozk_ilc_pass
     // the sequencer uses the other configuration fields, and first is implied by the index
     input ilc_cfg_t i_cfg,
     input align_t i_align,
+    input logic [STEP_W-1:0] i_auto_step,
+    input logic i_auto_known,
+    input logic i_auto_busy,
 
     output logic o_cond_start,
     output cap_mem_e o_cond_play_buffer,
@@ -49,13 +53,16 @@ module ozk_ilc_pass
   localparam int TAG_W = 1 + CAP_INDEX_W;
   localparam int ERROR_MAX = 2 ** (ADAPT_W - 1) - 1;
   localparam int FIRST_CHECKED_ITERATION = 2;
+  localparam int STREAM_WATCHDOG = 256;
+  localparam int WATCHDOG_W = $clog2(STREAM_WATCHDOG);
 
   typedef enum logic [2:0] {
     STATE_IDLE   = 3'd0,
     STATE_PREP   = 3'd1,
     STATE_START  = 3'd2,
     STATE_STREAM = 3'd3,
-    STATE_CHECK  = 3'd4
+    STATE_CHECK  = 3'd4,
+    STATE_DRAIN  = 3'd5
   } state_e;
 
   typedef logic signed [ERROR_W-1:0] error_t;
@@ -75,12 +82,19 @@ module ozk_ilc_pass
   logic [2:0] log2_l_r;
   cap_mode_e mode_r;
   logic gain_law_r;
+  logic auto_r;
   logic [STEP_W-1:0] gamma_r;
   logic [STEP_W-1:0] beta_r;
   logic [STEP_W-1:0] init_gain_r;
   logic [STEP_W-1:0] rho_r;
   logic [MAG_W-1:0] threshold_r;
   logic [MAG_W-1:0] pa_max_r;
+
+  logic step_wait;
+  logic take_auto;
+
+  assign step_wait = auto_r && kind_r == PASS_UPDATE && i_auto_busy;
+  assign take_auto = state_r == STATE_PREP && !step_wait && auto_r && kind_r == PASS_UPDATE && i_auto_known;
 
   always_ff @(posedge i_clk) begin
     if (state_r == STATE_IDLE && i_start) begin
@@ -92,12 +106,15 @@ module ozk_ilc_pass
       log2_l_r <= i_log2_l;
       mode_r <= i_mode;
       gain_law_r <= i_cfg.gain_law;
+      auto_r <= i_cfg.auto_step;
       gamma_r <= i_align.step;
       beta_r <= i_cfg.beta;
       init_gain_r <= i_cfg.init_gain;
       rho_r <= i_cfg.rho;
       threshold_r <= i_cfg.amp_threshold;
       pa_max_r <= i_cfg.pa_max;
+    end else if (take_auto) begin
+      gamma_r <= i_auto_step;
     end
   end
 
@@ -127,6 +144,7 @@ module ozk_ilc_pass
   logic law_gain_r;
   logic law_clip_r;
   logic writes_r;
+  logic [STEP_W-1:0] run_step_r;
 
   always_ff @(posedge i_clk) begin
     if (state_r == STATE_START) begin
@@ -140,8 +158,37 @@ module ozk_ilc_pass
         PASS_TRACK:  law_gamma_r <= gamma_r;
         PASS_NMSE:   law_gamma_r <= '0;
       endcase
+      if (kind_r == PASS_UPDATE)
+        run_step_r <= gain_law_r ? beta_r >> halvings_r : gamma_r >> halvings_r;
+      else run_step_r <= gamma_r;
     end
   end
+
+  // abort and stream watchdog
+  logic timeout;
+  logic stop;
+  logic holding;
+  logic stream_ended_r;
+  logic [WATCHDOG_W-1:0] wait_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || state_r == STATE_START) begin
+      stream_ended_r <= 1'b0;
+      wait_count_r   <= '0;
+    end else if (state_r == STATE_STREAM) begin
+      if (i_cond.valid) begin
+        wait_count_r <= '0;
+        if (i_cond.last) stream_ended_r <= 1'b1;
+      end else if (!stream_ended_r) begin
+        wait_count_r <= wait_count_r + 1'b1;
+      end
+    end
+  end
+
+  assign timeout = state_r == STATE_STREAM && !stream_ended_r && !i_cond.valid
+      && wait_count_r == WATCHDOG_W'(STREAM_WATCHDOG - 1);
+  assign stop = i_abort || timeout;
+  assign holding = o_req.req && !i_rsp.gnt;
 
   // input stage
   logic in_valid_r;
@@ -154,7 +201,7 @@ module ozk_ilc_pass
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) in_valid_r <= 1'b0;
-    else in_valid_r <= state_r == STATE_STREAM && i_cond.valid;
+    else in_valid_r <= state_r == STATE_STREAM && i_cond.valid && !stop;
   end
 
   always_ff @(posedge i_clk) begin
@@ -177,7 +224,7 @@ module ozk_ilc_pass
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) sel_valid_r <= 1'b0;
-    else sel_valid_r <= in_valid_r;
+    else sel_valid_r <= in_valid_r && !stop;
   end
 
   always_ff @(posedge i_clk) begin
@@ -206,6 +253,7 @@ module ozk_ilc_pass
 
   // norms
   logic clear;
+  logic norm_clear;
   logic flush;
   logic error_done;
   logic ref_done;
@@ -216,12 +264,13 @@ module ozk_ilc_pass
   logic [MANT_W-1:0] error_mant;
 
   assign clear = state_r == STATE_START;
+  assign norm_clear = clear || stop;
   assign flush = sel_valid_r && sel_last_r;
 
   ozk_norm_acc u_error_norm (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_clear(clear),
+      .i_clear(norm_clear),
       .i_valid(sel_valid_r),
       .i_pair (sel_error_r),
       .i_flush(flush),
@@ -237,7 +286,7 @@ module ozk_ilc_pass
   ozk_norm_acc u_ref_norm (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_clear(clear),
+      .i_clear(norm_clear),
       .i_valid(sel_valid_r),
       .i_pair (sel_ref_r),
       .i_flush(flush),
@@ -261,6 +310,7 @@ module ozk_ilc_pass
   ) u_law (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_flush       (stop),
       .i_gain_law    (law_gain_r),
       .i_clip        (law_clip_r),
       .i_gamma       (law_gamma_r),
@@ -287,8 +337,9 @@ module ozk_ilc_pass
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(clear),
+      .i_abort(stop),
       .i_mem  (dst_r),
-      .i_valid(law_valid && writes_r),
+      .i_valid(law_valid && writes_r && !stop),
       .i_index(law_index),
       .i_pair (law_sample),
       .o_req  (o_req),
@@ -303,7 +354,7 @@ module ozk_ilc_pass
   logic stream_done;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || clear) begin
+    if (!i_rst_n || clear || stop) begin
       law_done_r   <= 1'b0;
       error_done_r <= 1'b0;
       ref_done_r   <= 1'b0;
@@ -328,6 +379,7 @@ module ozk_ilc_pass
   ozk_ilc_diverge u_diverge (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_flush     (stop),
       .i_start     (stream_done && checked),
       .i_rho       (rho_r),
       .i_error_zero(error_zero),
@@ -343,11 +395,17 @@ module ozk_ilc_pass
   assign checked = kind_r == PASS_UPDATE && iteration_r >= ILC_ITER_W'(FIRST_CHECKED_ITERATION) && prev_valid_r;
 
   // sequence
+  logic ending;
+  logic drain_fail_r;
+
+  assign ending = state_r == STATE_CHECK && (check_valid || !checked) && !i_abort;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= STATE_IDLE;
       halvings_r <= '0;
       prev_valid_r <= 1'b0;
+      drain_fail_r <= 1'b0;
       o_done <= 1'b0;
       o_fail <= 1'b0;
       o_err <= ERR_NONE;
@@ -371,25 +429,21 @@ module ozk_ilc_pass
           end
         end
 
-        STATE_PREP: state_r <= STATE_START;
-
-        STATE_START: begin
-          state_r <= STATE_STREAM;
-          if (kind_r == PASS_UPDATE) begin
-            o_step_used <= gain_law_r ? beta_r >> halvings_r : gamma_r >> halvings_r;
-          end else if (kind_r == PASS_TRACK) begin
-            o_step_used <= gamma_r;
-          end
+        STATE_PREP: begin
+          if (!step_wait) state_r <= STATE_START;
         end
+
+        STATE_START: state_r <= STATE_STREAM;
 
         STATE_STREAM: begin
           if (stream_done) state_r <= STATE_CHECK;
         end
 
         STATE_CHECK: begin
-          if (check_valid || !checked) begin
+          if (ending) begin
             o_err_norm <= error_norm;
             o_ref_norm <= ref_norm;
+            if (kind_r == PASS_UPDATE || kind_r == PASS_TRACK) o_step_used <= run_step_r;
             if (checked && diverged && halvings_r != '0) begin
               state_r <= STATE_IDLE;
               o_fail  <= 1'b1;
@@ -408,13 +462,42 @@ module ozk_ilc_pass
           end
         end
 
+        STATE_DRAIN: begin
+          if (!holding) begin
+            state_r <= STATE_IDLE;
+            drain_fail_r <= 1'b0;
+            if (drain_fail_r) begin
+              o_fail <= 1'b1;
+              o_err  <= ERR_CAP_WATCHDOG;
+            end
+          end
+        end
+
         default: state_r <= STATE_IDLE;
       endcase
+
+      // a write request still waiting for its slot must be held until granted
+      if (timeout) begin
+        state_r <= holding ? STATE_DRAIN : STATE_IDLE;
+        drain_fail_r <= holding;
+        if (!holding) begin
+          o_fail <= 1'b1;
+          o_err  <= ERR_CAP_WATCHDOG;
+        end
+      end
+
+      if (i_abort) begin
+        state_r <= holding ? STATE_DRAIN : STATE_IDLE;
+        halvings_r <= '0;
+        prev_valid_r <= 1'b0;
+        drain_fail_r <= 1'b0;
+        o_fail <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == STATE_CHECK && (check_valid || !checked) && kind_r == PASS_UPDATE) begin
+    if (ending && kind_r == PASS_UPDATE) begin
       prev_zero_r <= error_zero;
       prev_msb_r  <= error_msb;
       prev_mant_r <= error_mant;
@@ -454,8 +537,18 @@ module ozk_ilc_pass
     stream_next_index_r <= i_cond.index + CAP_INDEX_W'(2);
   end
 
+  // the stream of a stopped pass may still run out while the engine is idle
+  logic stray_allowed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) stray_allowed_r <= 1'b0;
+    else if (stop) stray_allowed_r <= 1'b1;
+    else if (clear) stray_allowed_r <= 1'b0;
+  end
+
   property p_stream_only_when_running;
-    @(posedge i_clk) disable iff (!i_rst_n) i_cond.valid |-> state_r == STATE_STREAM && !stream_seen_last_r;
+    @(posedge i_clk) disable iff (!i_rst_n) i_cond.valid |->
+      (state_r == STATE_STREAM && !stream_seen_last_r) || (stray_allowed_r && state_r inside {STATE_IDLE, STATE_DRAIN});
   endproperty
   a_stream_only_when_running :
   assert property (p_stream_only_when_running);

@@ -8,6 +8,7 @@ module ozk_ilc_playback
     input cap_mem_e i_source,
     input logic [3:0] i_log2_n,
     input logic i_stop,
+    input logic i_abort,
     input logic i_switch,
     input cap_mem_e i_switch_buffer,
 
@@ -41,13 +42,13 @@ module ozk_ilc_playback
 
   typedef struct packed {
     logic valid;
-    logic gen;
+    logic keep;
     word_tag_t tag;
   } flight_t;
 
   // control
   logic active_r;
-  logic gen_r;
+  logic clear;
   cap_mem_e source_r;
   logic [CAP_ADDR_W-1:0] addr_mask_r;
   logic [CAP_ADDR_W-1:0] next_addr_r;
@@ -56,7 +57,7 @@ module ozk_ilc_playback
 
   // held request
   logic req_valid_r;
-  logic req_gen_r;
+  logic req_stale_r;
   word_tag_t req_tag_r;
 
   flight_t [CAP_RD_LATENCY-1:0] flight_r;
@@ -66,36 +67,37 @@ module ozk_ilc_playback
   logic granted;
   logic raise;
 
+  assign clear   = i_start || i_stop || i_abort;
   assign granted = req_valid_r && i_rsp.gnt;
 
   always_comb begin
     flight_count = '0;
     for (int stage = 0; stage < CAP_RD_LATENCY; stage++) begin
-      flight_count += COUNT_W'(flight_r[stage].valid && flight_r[stage].gen == gen_r);
+      flight_count += COUNT_W'(flight_r[stage].keep);
     end
   end
 
   assign outstanding = (COUNT_W + 1)'(stored_count) + (COUNT_W + 1)'(flight_count)
-      + (COUNT_W + 1)'(req_valid_r && req_gen_r == gen_r);
-  assign raise = active_r && (!req_valid_r || granted) && outstanding < (COUNT_W + 1)'(FIFO_WORDS);
+      + (COUNT_W + 1)'(req_valid_r && !req_stale_r);
+  assign raise = active_r && !clear && (!req_valid_r || granted) && outstanding < (COUNT_W + 1)'(FIFO_WORDS);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_r <= 1'b0;
-      gen_r <= 1'b0;
       source_r <= CAP_MEM_REF;
       addr_mask_r <= '0;
       next_addr_r <= '0;
       new_pending_r <= 1'b0;
       req_valid_r <= 1'b0;
-      req_gen_r <= 1'b0;
+      req_stale_r <= 1'b0;
       req_tag_r <= '0;
     end else begin
       if (granted) req_valid_r <= 1'b0;
+      if (clear && req_valid_r && !granted) req_stale_r <= 1'b1;
 
       if (raise) begin
         req_valid_r <= 1'b1;
-        req_gen_r <= gen_r;
+        req_stale_r <= 1'b0;
         req_tag_r.mem <= source_r;
         req_tag_r.first_word <= new_pending_r;
         req_tag_r.addr <= next_addr_r;
@@ -108,29 +110,35 @@ module ozk_ilc_playback
         new_pending_r <= 1'b1;
       end
 
-      if (i_start) begin
+      if (i_abort) begin
+        active_r <= 1'b0;
+      end else if (i_start) begin
         active_r <= 1'b1;
-        gen_r <= !gen_r;
         source_r <= i_source;
         addr_mask_r <= CAP_ADDR_W'((1 << (i_log2_n - 4'(WORD_LOG2))) - 1);
         next_addr_r <= '0;
         new_pending_r <= 1'b1;
       end else if (i_stop) begin
         active_r <= 1'b0;
-        gen_r <= !gen_r;
       end
     end
   end
 
-  // read pipeline, where a request held across a start or stop is still
-  // granted and its data dropped by generation
+  // A request held across a start, stop or abort is still granted, as the
+  // memory protocol requires, and its data is marked to be dropped.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       flight_r <= '0;
     end else begin
-      flight_r <= {
-        flight_r[CAP_RD_LATENCY-2:0], flight_t'{valid: granted, gen: req_gen_r, tag: req_tag_r}
+      flight_r[0] <= flight_t'{
+          valid: granted,
+          keep: granted && !req_stale_r && !clear,
+          tag: req_tag_r
       };
+      for (int stage = 1; stage < CAP_RD_LATENCY; stage++) begin
+        flight_r[stage] <= flight_r[stage-1];
+        if (clear) flight_r[stage].keep <= 1'b0;
+      end
     end
   end
 
@@ -145,15 +153,13 @@ module ozk_ilc_playback
   // word buffer
   flight_t arrival;
   logic keep;
-  logic clear;
   logic head_valid;
   logic [PLAY_WORD_W-1:0] head_word;
   word_tag_t head_tag;
   logic [PART_W-1:0] head_part;
 
   assign arrival = flight_r[CAP_RD_LATENCY-1];
-  assign keep = arrival.valid && arrival.gen == gen_r && active_r && !i_start && !i_stop;
-  assign clear = i_start || i_stop;
+  assign keep = arrival.keep && active_r && !clear;
 
   ozk_word_gearbox #(
       .DEPTH (FIFO_WORDS),

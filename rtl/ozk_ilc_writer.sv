@@ -5,6 +5,7 @@ module ozk_ilc_writer
     input logic i_rst_n,
 
     input logic i_clear,
+    input logic i_abort,
     input cap_mem_e i_mem,
 
     input logic i_valid,
@@ -60,6 +61,8 @@ module ozk_ilc_writer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       full_r <= '0;
+    end else if (i_abort) begin
+      full_r <= {1'b0, full_r[0] && !granted};
     end else begin
       case ({
         complete, granted

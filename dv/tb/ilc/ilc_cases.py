@@ -2,14 +2,20 @@
 """Stimulus and expected results for the ILC engine testbench.
 
 The expected values come from the arithmetic of the ILC engine document:
-exact integer models for the linear law, the clip, the tracking pass and the
-norms, and a floating-point model with a stated tolerance for the gain law.
+exact integer models for the linear law, the clip, the tracking pass, the
+norms and the automatic step, and a floating-point model with a stated
+tolerance for the gain law.
 """
 import argparse
 import math
 import os
+import sys
+from fractions import Fraction
 
 import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+from ozk_model import adapt  # noqa: E402
 
 ADAPT_MAX = (1 << 17) - 1
 ADAPT_MIN = -(1 << 17)
@@ -18,6 +24,8 @@ DELTA_MIN = -(1 << 18)
 ERROR_MAX = (1 << 17) - 1
 STEP_ONE = 1 << 13
 RHO_ONE = 1 << 12
+GAIN_ONE = 1 << 12
+STEP_MAX = (1 << 16) - 1
 NORM_FRAC_BITS = 30
 
 PASS_INIT, PASS_UPDATE, PASS_NMSE, PASS_TRACK = range(4)
@@ -39,6 +47,20 @@ def round_shift(value, shift):
 
 def linear_delta(step, error):
     return sat(round_shift(step * error, 13), DELTA_MIN, DELTA_MAX)
+
+
+def auto_step(jmin, jmax):
+    """2 / (Jmin + Jmax) with Jmin, Jmax in Q4.12, rounded down to Q3.13 and
+    saturated, checked against the floating-point model."""
+    total = jmin + jmax
+    if total == 0:
+        return STEP_MAX
+    exact = Fraction(2 * STEP_ONE * GAIN_ONE, total)
+    step = min(STEP_MAX, math.floor(exact))
+    if step < STEP_MAX:
+        model = adapt.optimal_step(jmin / GAIN_ONE, jmax / GAIN_ONE) * STEP_ONE
+        assert abs(model - step) < 1.0, (jmin, jmax, model, step)
+    return step
 
 
 def clip_limit(pa_max):
@@ -138,7 +160,8 @@ class Case:
     def yd(self, n):
         return self.ref_i[:n] << 1, self.ref_q[:n] << 1
 
-    def run(self, kind, iteration, src, dst, log2_n, cfg, obs, use=None, preload=False, mode=MODE_AVERAGED):
+    def run(self, kind, iteration, src, dst, log2_n, cfg, obs, use=None, preload=False, mode=MODE_AVERAGED,
+            auto=None):
         n = 1 << log2_n
         yd_i, yd_q = self.yd(n)
         if use is None:
@@ -236,14 +259,25 @@ class Case:
         fields = [kind, iteration, src, dst, log2_n, mode, cfg["gain_law"], gamma, beta, rho,
                   cfg["init_gain"], cfg["threshold"], cfg["pa_max"], int(preload), int(fail),
                   self.halvings, step_used, err_bits, ref_bits, int(check), limit, runs]
+        # automatic step: flag, gains given before the start, Jmin, Jmax, step register
+        if auto is None:
+            fields += [0, 0, 0, 0, gamma]
+        else:
+            fields += [1, int(auto["gains"]), auto.get("jmin", 0), auto.get("jmax", 0), auto["register"]]
         self.passes.append(fields)
         return fail
 
-    def finish(self):
+    def finish(self, abort_rows, gain_pairs):
         with open(os.path.join(self.out, "passes.txt"), "w") as handle:
             handle.write(f"{len(self.passes)}\n")
             for fields in self.passes:
                 handle.write(" ".join(str(int(f)) for f in fields) + "\n")
+        with open(os.path.join(self.out, "abort_rows.txt"), "w") as handle:
+            handle.write(" ".join(str(row) for row in abort_rows) + "\n")
+        with open(os.path.join(self.out, "gains.txt"), "w") as handle:
+            handle.write(f"{len(gain_pairs)}\n")
+            for jmin, jmax in gain_pairs:
+                handle.write(f"{jmin} {jmax} {auto_step(jmin, jmax)}\n")
 
 
 def nudge_error(case, obs_i, obs_q, log2_n):
@@ -334,8 +368,38 @@ def main():
     u = case.buffers[MEM_PLAY1]
     case.run(PASS_UPDATE, 3, MEM_PLAY1, MEM_PLAY0, log2_n, cfg, (near_i, base_q))
 
-    case.finish()
-    print(f"wrote {len(case.passes)} passes to {args.out}")
+    # self-contained rows replayed after every abort: init, update, nmse, track
+    abort_rows = [0, 9, 8, 7]
+
+    # automatic step: first without measured gains, then with them, with the
+    # step register at 0 and at 3/Jmax
+    log2_n = 10
+    case.run(PASS_INIT, 0, MEM_PLAY1, MEM_PLAY0, log2_n, cfg, zero, mode=MODE_REFERENCE)
+    u = case.buffers[MEM_PLAY0]
+    case.run(PASS_UPDATE, 1, MEM_PLAY0, MEM_PLAY1, log2_n, cfg, plant(*u, rng, noise),
+             auto=dict(gains=False, register=cfg["gamma"]))
+    jmin, jmax = int(0.92 * GAIN_ONE), int(1.71 * GAIN_ONE)
+    auto_cfg = dict(cfg, gamma=auto_step(jmin, jmax))
+    u = case.buffers[MEM_PLAY1]
+    case.run(PASS_UPDATE, 2, MEM_PLAY1, MEM_PLAY0, log2_n, auto_cfg, plant(*u, rng, noise),
+             auto=dict(gains=True, jmin=jmin, jmax=jmax, register=0))
+    case.run(PASS_INIT, 0, MEM_PLAY0, MEM_PLAY1, log2_n, cfg, zero, mode=MODE_REFERENCE)
+    jmin, jmax = int(1.05 * GAIN_ONE), int(1.38 * GAIN_ONE)
+    auto_cfg = dict(cfg, gamma=auto_step(jmin, jmax))
+    u = case.buffers[MEM_PLAY1]
+    case.run(PASS_UPDATE, 1, MEM_PLAY1, MEM_PLAY0, log2_n, auto_cfg, plant(*u, rng, noise),
+             auto=dict(gains=True, jmin=jmin, jmax=jmax, register=3 * STEP_ONE * GAIN_ONE // jmax))
+
+    # gain extremes for the step alone, with both saturating ends
+    gain_pairs = [(GAIN_ONE, GAIN_ONE), (0, 0), (0, 1), (512, 512), (512, 513), (511, 513),
+                  (0xFFFF, 0xFFFF), (0, 0xFFFF), (int(0.5 * GAIN_ONE), int(2.5 * GAIN_ONE)),
+                  (int(0.97 * GAIN_ONE), int(1.03 * GAIN_ONE))]
+    for _ in range(10):
+        low = int(rng.integers(0, 3 * GAIN_ONE))
+        gain_pairs.append((low, low + int(rng.integers(0, 2 * GAIN_ONE))))
+
+    case.finish(abort_rows, gain_pairs)
+    print(f"wrote {len(case.passes)} passes and {len(gain_pairs)} gain pairs to {args.out}")
 
 
 if __name__ == "__main__":

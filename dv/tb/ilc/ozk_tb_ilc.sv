@@ -1,13 +1,25 @@
 module ozk_tb_ilc;
   import ozk_pkg::*;
 
-  localparam int WATCHDOG_CLOCKS = 400_000;
+  localparam int WATCHDOG_CLOCKS = 1_000_000;
   localparam int COND_LATENCY = 6;
   localparam int PASS_GAP = 80;
   localparam int SWITCH_LIMIT = 24;
   localparam int START_LIMIT = 16;
-  localparam int FIELDS = 22;
+  localparam int FIELDS = 27;
   localparam int GAIN_TOLERANCE = 4;
+  localparam int MAX_ROWS = 32;
+  localparam int MAX_GAINS = 64;
+
+  // figures from the ILC engine document
+  localparam int PASS_ABORT_LIMIT = 4;
+  localparam int PLAY_REQUEST_LIMIT = 4;
+  localparam int STREAM_TIMEOUT_CLOCKS = 257;
+  localparam int AUTO_STEP_CLOCKS = 30;
+
+  localparam int ABORT_SEED = 11;
+  localparam int TRIGGERS = 7;
+  localparam int STATES = 6;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -51,47 +63,59 @@ module ozk_tb_ilc;
   fp32_t ref_norm;
   logic [STEP_W-1:0] step_used;
   logic [ILC_HALVING_W-1:0] halvings;
+  logic abort = 1'b0;
+  logic gains_valid = 1'b0;
+  loop_gain_t jmin = '0;
+  loop_gain_t jmax = '0;
+  logic [STEP_W-1:0] auto_step;
+  logic auto_step_valid;
 
   ozk_ilc u_dut (
-      .i_clk             (clk),
-      .i_rst_n           (rst_n),
-      .i_play_start      (play_start),
-      .i_play_source     (play_source),
-      .i_play_log2_n     (play_log2_n),
-      .i_play_stop       (play_stop),
-      .o_play            (play),
-      .o_play_index      (play_index),
-      .o_play_new        (play_new),
-      .o_play_active     (play_active),
-      .o_play_buffer     (play_buffer),
-      .o_cap_play_req    (play_req),
-      .i_cap_play_rsp    (play_rsp),
-      .o_cap_pass_req    (pass_req),
-      .i_cap_pass_rsp    (pass_rsp),
-      .o_cond_start      (cond_start),
-      .o_cond_play_buffer(cond_play_buffer),
-      .o_cond_log2_n     (cond_log2_n),
-      .o_cond_mode       (cond_mode),
-      .o_cond_log2_l     (cond_log2_l),
-      .i_cond            (cond),
-      .i_pass_start      (pass_start),
-      .i_pass_kind       (pass_kind),
-      .i_pass_iteration  (pass_iteration),
-      .i_pass_src        (pass_src),
-      .i_pass_dst        (pass_dst),
-      .i_pass_log2_n     (pass_log2_n),
-      .i_pass_log2_l     (3'd4),
-      .i_pass_mode       (pass_mode),
-      .i_cfg             (cfg),
-      .i_align           (align),
-      .o_pass_busy       (pass_busy),
-      .o_pass_done       (pass_done),
-      .o_pass_fail       (pass_fail),
-      .o_pass_err        (pass_err),
-      .o_err_norm        (err_norm),
-      .o_ref_norm        (ref_norm),
-      .o_step_used       (step_used),
-      .o_halvings        (halvings)
+      .i_clk                (clk),
+      .i_rst_n              (rst_n),
+      .i_abort              (abort),
+      .i_play_start         (play_start),
+      .i_play_source        (play_source),
+      .i_play_log2_n        (play_log2_n),
+      .i_play_stop          (play_stop),
+      .o_play               (play),
+      .o_play_index         (play_index),
+      .o_play_new           (play_new),
+      .o_play_active        (play_active),
+      .o_play_buffer        (play_buffer),
+      .o_cap_play_req       (play_req),
+      .i_cap_play_rsp       (play_rsp),
+      .o_cap_pass_req       (pass_req),
+      .i_cap_pass_rsp       (pass_rsp),
+      .o_cond_start         (cond_start),
+      .o_cond_play_buffer   (cond_play_buffer),
+      .o_cond_log2_n        (cond_log2_n),
+      .o_cond_mode          (cond_mode),
+      .o_cond_log2_l        (cond_log2_l),
+      .i_cond               (cond),
+      .i_pass_start         (pass_start),
+      .i_pass_kind          (pass_kind),
+      .i_pass_iteration     (pass_iteration),
+      .i_pass_src           (pass_src),
+      .i_pass_dst           (pass_dst),
+      .i_pass_log2_n        (pass_log2_n),
+      .i_pass_log2_l        (3'd4),
+      .i_pass_mode          (pass_mode),
+      .i_cfg                (cfg),
+      .i_align              (align),
+      .o_pass_busy          (pass_busy),
+      .o_pass_done          (pass_done),
+      .o_pass_fail          (pass_fail),
+      .o_pass_err           (pass_err),
+      .o_err_norm           (err_norm),
+      .o_ref_norm           (ref_norm),
+      .o_step_used          (step_used),
+      .o_halvings           (halvings),
+      .i_gain_extremes_valid(gains_valid),
+      .i_jmin               (jmin),
+      .i_jmax               (jmax),
+      .o_auto_step          (auto_step),
+      .o_auto_step_valid    (auto_step_valid)
   );
 
   int errors = 0;
@@ -107,6 +131,7 @@ module ozk_tb_ilc;
   logic [35:0] shadow[3][CAP_MAX_N];
   int write_count[2][CAP_WORDS];
   logic [1:0] slot = '0;
+  int write_grants = 0;
   logic [OBS_WORD_W-1:0] read_pipe[CAP_RD_LATENCY];
   logic [CAP_RD_LATENCY-1:0] read_valid = '0;
 
@@ -152,6 +177,7 @@ module ozk_tb_ilc;
         if (pass_req.mem != CAP_MEM_PLAY0 && pass_req.mem != CAP_MEM_PLAY1)
           fail("pass wrote outside PLAY");
         else begin
+          write_grants++;
           write_count[pass_req.mem-1][pass_req.addr]++;
           for (int s = 0; s < CAP_WORD_SAMPLES; s++) begin
             play_mem[pass_req.mem-1][pass_req.addr*8+s] <= pass_req.wdata[s*36+:36];
@@ -178,16 +204,35 @@ module ozk_tb_ilc;
     return adapt_sample_t'(value[17:0]);
   endfunction
 
-  // conditioned read stream
+  // conditioned read stream, which can be muted, or cut short as if stopped with the pass
+  logic stream_mute = 1'b0;
+  logic stream_kill = 1'b0;
+  logic kill_mode = 1'b0;
+  logic stream_active = 1'b0;
+  int   stream_pairs = 0;
+
+  // the kill is taken on the clock edge that samples the abort
+  always @(posedge clk) begin
+    if (abort && kill_mode) stream_kill = 1'b1;
+  end
+
   initial begin
     forever begin
       @(negedge clk);
-      if (rst_n && cond_start) begin
+      stream_kill = 1'b0;
+      if (rst_n && cond_start && !stream_mute) begin
         runs++;
+        stream_active = 1'b1;
+        stream_pairs  = 0;
         if (cond_log2_n != pass_log2_n || cond_mode != pass_mode || cond_play_buffer != pass_src)
           fail("read stream parameters differ from the pass");
-        repeat (COND_LATENCY) @(negedge clk);
-        for (int p = 0; p < stream_n / 2 && rst_n; p++) begin
+        for (
+            int wait_clock = 0;
+            wait_clock < COND_LATENCY + stream_extra && !stream_kill;
+            wait_clock++
+        )
+        @(negedge clk);
+        for (int p = 0; p < stream_n / 2 && rst_n && !stream_kill; p++) begin
           cond.valid <= 1'b1;
           cond.first <= p == 0;
           cond.last <= p == stream_n / 2 - 1;
@@ -205,10 +250,12 @@ module ozk_tb_ilc;
             cond.obs_pair[lane].i <= upper18(obs_data[2*p+lane]);
             cond.obs_pair[lane].q <= lower18(obs_data[2*p+lane]);
           end
+          stream_pairs++;
           @(negedge clk);
           if (!rst_n) cond <= '0;
         end
         cond <= '0;
+        stream_active = 1'b0;
       end
     end
   end
@@ -242,11 +289,12 @@ module ozk_tb_ilc;
 
   always @(negedge clk) begin
     cycle++;
-    if (!rst_n || play_stop) begin
+    if (!rst_n || play_stop || abort) begin
       expect_active <= 1'b0;
       play_seen <= 1'b0;
       switch_armed <= 1'b0;
       if (!rst_n && play.valid) fail("playback valid in reset");
+      if (rst_n && abort && (play.valid || play_active)) fail("playback still running after abort");
     end else if (play_start) begin
       expect_active <= 1'b1;
       expect_buffer <= play_source;
@@ -313,6 +361,30 @@ module ozk_tb_ilc;
     end
   end
 
+  // playback request after an abort
+  int play_request_max = 0;
+  int request_age = 0;
+  bit request_watch = 1'b0;
+
+  always @(negedge clk) begin
+    if (rst_n && abort) begin
+      request_watch = 1'b1;
+      request_age   = 0;
+    end
+    if (request_watch) begin
+      request_age++;
+      if (!rst_n || play_start) begin
+        request_watch = 1'b0;
+      end else if (!play_req.req) begin
+        if (request_age > play_request_max) play_request_max = request_age;
+        request_watch = 1'b0;
+      end else if (request_age > PLAY_REQUEST_LIMIT) begin
+        fail("playback read request held too long after abort");
+        request_watch = 1'b0;
+      end
+    end
+  end
+
   // watchdog
   initial begin
     repeat (WATCHDOG_CLOCKS) @(posedge clk);
@@ -347,53 +419,42 @@ module ozk_tb_ilc;
   int passes_run = 0;
   int reruns = 0;
   int overhead_max = 0;
+  int last_step = 0;
+  int last_halvings = 0;
+  int stream_extra = 0;
+  int auto_passes = 0;
 
-  task automatic run_pass(int index, int fields[FIELDS], string dir, bit immediate);
+  task automatic load_pass(int index, int fields[FIELDS], string dir);
     string prefix;
-    int kind, iteration, src, dst, log2_n, mode, preload, expect_fail, expect_halvings;
-    int expect_step, expect_err, expect_ref, check, limit;
-    int n, clocks;
-    bit finished;
-
-    kind = fields[0];
-    iteration = fields[1];
-    src = fields[2];
-    dst = fields[3];
-    log2_n = fields[4];
-    mode = fields[5];
-    preload = fields[13];
-    expect_fail = fields[14];
-    expect_halvings = fields[15];
-    expect_step = fields[16];
-    expect_err = fields[17];
-    expect_ref = fields[18];
-    check = fields[19];
-    limit = fields[20];
-    n = 1 << log2_n;
+    int n;
+    n = 1 << fields[4];
     prefix = $sformatf("%s/pass%0d", dir, index);
-
     $readmemh({prefix, "_obs.hex"}, obs_data);
     $readmemh({prefix, "_use.hex"}, use_data);
     $readmemh({prefix, "_exp.hex"}, exp_data);
     $readmemh({prefix, "_tol.hex"}, tol_data);
-    if (preload != 0) begin
+    if (fields[13] != 0) begin
       $readmemh({prefix, "_pre.hex"}, pre_data);
-      for (int k = 0; k < n; k++) play_mem[src-1][k] = pre_data[k];
+      for (int k = 0; k < n; k++) play_mem[fields[2]-1][k] = pre_data[k];
     end
     for (int b = 0; b < 2; b++) for (int w = 0; w < CAP_WORDS; w++) write_count[b][w] = 0;
     stream_n = n;
     runs = 0;
+  endtask
 
+  // drives the start on the current clock when immediate, else on the next one
+  task automatic start_pass(int fields[FIELDS], bit immediate);
     if (!immediate) @(negedge clk);
     pass_start <= 1'b1;
-    pass_kind <= ilc_pass_e'(kind);
-    pass_iteration <= ILC_ITER_W'(iteration);
-    pass_src <= cap_mem_e'(src);
-    pass_dst <= cap_mem_e'(dst);
-    pass_log2_n <= 4'(log2_n);
-    pass_mode <= cap_mode_e'(mode);
+    pass_kind <= ilc_pass_e'(fields[0]);
+    pass_iteration <= ILC_ITER_W'(fields[1]);
+    pass_src <= cap_mem_e'(fields[2]);
+    pass_dst <= cap_mem_e'(fields[3]);
+    pass_log2_n <= 4'(fields[4]);
+    pass_mode <= cap_mode_e'(fields[5]);
     cfg.gain_law <= fields[6][0];
-    align.step <= STEP_W'(fields[7]);
+    cfg.auto_step <= fields[22][0];
+    align.step <= STEP_W'(fields[26]);
     cfg.beta <= STEP_W'(fields[8]);
     cfg.rho <= STEP_W'(fields[9]);
     cfg.init_gain <= STEP_W'(fields[10]);
@@ -403,6 +464,50 @@ module ozk_tb_ilc;
     pass_start <= 1'b0;
     cfg <= '0;
     align <= '0;
+  endtask
+
+  task automatic pulse_gains(int low, int high);
+    gains_valid <= 1'b1;
+    jmin <= loop_gain_t'(low);
+    jmax <= loop_gain_t'(high);
+    @(negedge clk);
+    gains_valid <= 1'b0;
+    jmin <= '0;
+    jmax <= '0;
+  endtask
+
+  task automatic run_pass(int index, int fields[FIELDS], string dir, bit immediate);
+    int kind, iteration, src, dst, log2_n, expect_fail, expect_halvings;
+    int expect_step, expect_err, expect_ref, check, limit;
+    int n, clocks;
+    bit finished;
+
+    kind = fields[0];
+    iteration = fields[1];
+    src = fields[2];
+    dst = fields[3];
+    log2_n = fields[4];
+    expect_fail = fields[14];
+    expect_halvings = fields[15];
+    expect_step = fields[16];
+    expect_err = fields[17];
+    expect_ref = fields[18];
+    check = fields[19];
+    limit = fields[20];
+    n = 1 << log2_n;
+
+    // passes other than update keep the halvings, init and NMSE passes keep the step
+    if (kind != int'(PASS_UPDATE)) expect_halvings = last_halvings;
+    if (kind == int'(PASS_INIT) || kind == int'(PASS_NMSE)) expect_step = last_step;
+
+    load_pass(index, fields, dir);
+    if (fields[22] != 0) auto_passes++;
+    if (fields[23] != 0) begin
+      if (!immediate) @(negedge clk);
+      pulse_gains(fields[24], fields[25]);
+      immediate = 1'b1;
+    end
+    start_pass(fields, immediate);
 
     finished = 1'b0;
     clocks   = 0;
@@ -416,9 +521,12 @@ module ozk_tb_ilc;
       end
     end
     passes_run++;
+    if (kind == int'(PASS_UPDATE) || kind == int'(PASS_TRACK)) last_step = fields[16];
+    if (kind == int'(PASS_UPDATE)) last_halvings = fields[15];
     if (runs > 1) reruns += runs - 1;
-    if ((clocks - runs * (n / 2 + COND_LATENCY)) / runs > overhead_max)
-      overhead_max = (clocks - runs * (n / 2 + COND_LATENCY)) / runs;
+    // a start just after the gain extremes waits for the step, so it is left out of the overhead
+    if (runs > 0 && fields[23] == 0 && (clocks - runs * (n / 2 + COND_LATENCY + stream_extra)) / runs > overhead_max)
+      overhead_max = (clocks - runs * (n / 2 + COND_LATENCY + stream_extra)) / runs;
 
     if (pass_fail != (expect_fail != 0)) fail($sformatf("pass %0d fail is %0d", index, pass_fail));
     if (pass_fail && pass_err != ERR_DIVERGED)
@@ -481,12 +589,290 @@ module ozk_tb_ilc;
              err_norm, ref_norm);
   endtask
 
+  // automatic step against the model
+  int gain_checks = 0;
+  int auto_latency_max = 0;
+
+  task automatic check_gains(int low, int high, int expected);
+    int clocks;
+    pulse_gains(low, high);
+    clocks = 1;
+    while (!auto_step_valid && clocks <= AUTO_STEP_CLOCKS + 10) begin
+      @(negedge clk);
+      clocks++;
+    end
+    if (!auto_step_valid) begin
+      fail($sformatf("no automatic step for Jmin %0d, Jmax %0d", low, high));
+    end else begin
+      gain_checks++;
+      if (clocks > auto_latency_max) auto_latency_max = clocks;
+      if (clocks != AUTO_STEP_CLOCKS)
+        fail($sformatf("automatic step %0d clocks after the gains, expected %0d", clocks,
+                       AUTO_STEP_CLOCKS));
+      if (int'(auto_step) != expected)
+        fail($sformatf(
+             "automatic step %0d for Jmin %0d, Jmax %0d, expected %0d",
+             auto_step,
+             low,
+             high,
+             expected
+             ));
+    end
+    @(negedge clk);
+    if (auto_step_valid) fail("automatic step valid for more than one clock");
+  endtask
+
+  task automatic gain_tests(string dir);
+    int handle, count, code, low, high, expected, pulses;
+    int last_low, last_high, last_expected;
+    handle = $fopen({dir, "/gains.txt"}, "r");
+    if (handle == 0) begin
+      $display("FAIL ilc_unit: cannot open %s/gains.txt", dir);
+      $fatal(1);
+    end
+    code = $fscanf(handle, "%d", count);
+    for (int row = 0; row < count; row++) begin
+      code = $fscanf(handle, "%d %d %d", low, high, expected);
+      if (code != 3) begin
+        $display("FAIL ilc_unit: gains.txt row %0d is short", row);
+        $fatal(1);
+      end
+      check_gains(low, high, expected);
+      last_low = low;
+      last_high = high;
+      last_expected = expected;
+    end
+    $fclose(handle);
+
+    // a second pair while the first is divided publishes the second only
+    pulse_gains(4096, 4096);
+    repeat (5) @(negedge clk);
+    pulses = 0;
+    pulse_gains(last_low, last_high);
+    repeat (3 * AUTO_STEP_CLOCKS) begin
+      if (auto_step_valid) begin
+        pulses++;
+        if (int'(auto_step) != last_expected) fail("automatic step kept the older gains");
+      end
+      @(negedge clk);
+    end
+    if (pulses != 1) fail($sformatf("%0d automatic step pulses for two gain pairs", pulses));
+
+    // an abort drops a division in progress
+    pulse_gains(4096, 4096);
+    repeat (5) @(negedge clk);
+    abort <= 1'b1;
+    @(negedge clk);
+    abort <= 1'b0;
+    repeat (2 * AUTO_STEP_CLOCKS) begin
+      if (auto_step_valid) fail("automatic step published after an abort");
+      @(negedge clk);
+    end
+  endtask
+
+  // abort at a chosen point of a pass, then a new start
+  string state_names[STATES] = '{"idle", "prep", "start", "stream", "check", "drain"};
+  string trigger_names[TRIGGERS] = '{
+      "random",
+      "prep",
+      "start",
+      "stream wait",
+      "mid-stream",
+      "held write",
+      "check"
+  };
+  int aborts_in_state[STATES];
+  int aborts = 0;
+  int play_aborts = 0;
+  int pass_abort_max = 0;
+  int stray_pairs = 0;
+  int drains = 0;
+
+  function automatic bit trigger_hit(int trigger, int delay, int clocks);
+    case (trigger)
+      0: return clocks >= delay;
+      1: return int'(u_dut.u_pass.state_r) == 1;
+      2: return int'(u_dut.u_pass.state_r) == 2;
+      3: return int'(u_dut.u_pass.state_r) == 3 && stream_pairs == 0 && clocks >= delay % 6;
+      4: return int'(u_dut.u_pass.state_r) == 3 && stream_pairs >= delay;
+      5:
+      return int'(u_dut.u_pass.state_r) == 3 && pass_req.req && !pass_rsp.gnt && stream_pairs >= delay;
+      default: return int'(u_dut.u_pass.state_r) == 4;
+    endcase
+  endfunction
+
+  task automatic abort_now(bit kill, bit restart_play, cap_mem_e source);
+    fp32_t err_before, ref_before;
+    err_e code_before;
+    logic [STEP_W-1:0] step_before;
+    int grants_before, clocks;
+    bit busy_seen_low;
+
+    err_before  = err_norm;
+    ref_before  = ref_norm;
+    code_before = pass_err;
+    step_before = step_used;
+    aborts_in_state[int'(u_dut.u_pass.state_r)]++;
+    aborts++;
+    if (play_active) play_aborts++;
+
+    kill_mode = kill;
+    abort <= 1'b1;
+    @(negedge clk);
+    abort <= 1'b0;
+    kill_mode = 1'b0;
+    grants_before = write_grants;
+    if (int'(u_dut.u_pass.state_r) == 5) drains++;
+    if (restart_play) start_playback(source, 10, 1'b1);
+
+    clocks = 1;
+    busy_seen_low = 1'b0;
+    while (!busy_seen_low) begin
+      if (pass_done) fail("pass done after abort");
+      if (pass_fail) fail("pass fail after abort");
+      if (!pass_busy) begin
+        busy_seen_low = 1'b1;
+        if (clocks > pass_abort_max) pass_abort_max = clocks;
+        if (clocks > PASS_ABORT_LIMIT)
+          fail($sformatf("pass busy for %0d clocks after abort", clocks));
+        if (write_grants - grants_before > 1)
+          fail($sformatf("%0d writes after abort", write_grants - grants_before));
+        if (pass_req.req) fail("write request left behind by an abort");
+      end else if (clocks > 64) begin
+        fail("abort did not end the pass");
+        busy_seen_low = 1'b1;
+      end else begin
+        @(negedge clk);
+        clocks++;
+      end
+    end
+    if (err_norm != err_before || ref_norm != ref_before || pass_err != code_before || step_used != step_before)
+      fail("abort changed the reported results");
+    last_halvings = 0;
+  endtask
+
+  // waits until the stream of the aborted pass has gone, checking that the idle engine ignores it
+  task automatic wait_stream_gone();
+    int grants_before;
+    grants_before = write_grants;
+    @(negedge clk);
+    while (stream_active) begin
+      if (cond.valid) stray_pairs++;
+      if (pass_busy || pass_done || pass_fail)
+        fail("engine reacted to the stream of an aborted pass");
+      @(negedge clk);
+    end
+    if (write_grants != grants_before) fail("write after the abort had ended");
+  endtask
+
+  // The stream latency is varied over one slot cycle because a write request
+  // is held only when its word completes away from the write slot.
+  task automatic abort_trial(int row, int fields[FIELDS], string dir, int trigger, int delay,
+                             bit kill, bit restart_play);
+    int clocks;
+    bit hit;
+    cap_mem_e source;
+
+    hit = 1'b0;
+    for (int attempt = 0; attempt < CAP_SLOTS && !hit; attempt++) begin
+      stream_extra = (delay + attempt) % CAP_SLOTS;
+      load_pass(row, fields, dir);
+      start_pass(fields, 1'b0);
+      clocks = 0;
+      while (!hit && !pass_done && !pass_fail && clocks <= 8 * stream_n + 2000) begin
+        hit = trigger_hit(trigger, delay, clocks);
+        if (!hit) begin
+          @(negedge clk);
+          clocks++;
+        end
+      end
+      if (!hit) begin
+        while (pass_busy) @(negedge clk);
+        if (fields[0] == int'(PASS_UPDATE) || fields[0] == int'(PASS_TRACK)) last_step = fields[16];
+        if (fields[0] == int'(PASS_UPDATE)) last_halvings = fields[15];
+        repeat (PASS_GAP) @(negedge clk);
+      end
+    end
+    if (!hit) begin
+      fail($sformatf("trigger %s of row %0d never came", trigger_names[trigger], row));
+    end else begin
+      // playback restarted on the first clock after the abort, or with the next pass
+      source = cap_mem_e'($urandom_range(0, 2));
+      abort_now(kill, restart_play, source);
+      if (!kill) wait_stream_gone();
+      if (!restart_play) start_playback(source, 10, 1'b1);
+    end
+    stream_extra = 0;
+    run_pass(row, fields, dir, 1'b1);
+  endtask
+
+  task automatic abort_tests(string dir, int table_rows[MAX_ROWS][FIELDS], int abort_rows[4]);
+    int row;
+    void'($urandom(ABORT_SEED));
+    for (int kind = 0; kind < 4; kind++) begin
+      row = abort_rows[kind];
+      for (int trigger = 0; trigger < TRIGGERS; trigger++) begin
+        int delay;
+        // an NMSE pass never writes, so its held-write trigger becomes a random one
+        int use_trigger;
+        use_trigger = trigger == 5 && kind == int'(PASS_NMSE) ? 0 : trigger;
+        delay = use_trigger == 0 ? $urandom_range(
+            1, (1 << table_rows[row][4]) / 2 + COND_LATENCY + 60) : $urandom_range(0, 200);
+        abort_trial(row, table_rows[row], dir, use_trigger, delay, 1'($urandom_range(0, 1)),
+                    1'($urandom_range(0, 1)));
+        repeat ($urandom_range(0, 40)) @(negedge clk);
+      end
+    end
+
+    // playback alone
+    for (int trial = 0; trial < 4; trial++) begin
+      repeat ($urandom_range(1, 300)) @(negedge clk);
+      abort_now(1'b1, 1'b1, cap_mem_e'(trial % 3));
+    end
+  endtask
+
+  // a stream that never starts
+  int timeouts = 0;
+
+  task automatic timeout_trial(int row, int fields[FIELDS], string dir);
+    int clocks, grants_before;
+    fp32_t err_before;
+    err_before = err_norm;
+    load_pass(row, fields, dir);
+    grants_before = write_grants;
+    stream_mute   = 1'b1;
+    start_pass(fields, 1'b0);
+    while (!cond_start) @(negedge clk);
+    clocks = 0;
+    while (!pass_fail && !pass_done && clocks < 4 * STREAM_TIMEOUT_CLOCKS) begin
+      @(negedge clk);
+      clocks++;
+    end
+    stream_mute = 1'b0;
+    if (!pass_fail) fail("no watchdog failure without a stream");
+    else begin
+      timeouts++;
+      if (clocks != STREAM_TIMEOUT_CLOCKS)
+        fail($sformatf(
+             "watchdog failure %0d clocks after the stream start, expected %0d",
+             clocks,
+             STREAM_TIMEOUT_CLOCKS
+             ));
+      if (pass_err != ERR_CAP_WATCHDOG) fail($sformatf("watchdog error code %0d", pass_err));
+      if (pass_busy) fail("pass busy with its watchdog failure");
+      if (write_grants != grants_before) fail("write without a stream");
+      if (err_norm != err_before) fail("watchdog failure changed the error norm");
+    end
+    run_pass(row, fields, dir, 1'b1);
+  endtask
+
   // sequence
   initial begin
     string dir;
     int handle, count, code;
     int fields[FIELDS];
-    int table_rows[16][FIELDS];
+    int table_rows[MAX_ROWS][FIELDS];
+    int abort_rows[4];
 
     if (!$value$plusargs("cases=%s", dir)) begin
       $display("FAIL ilc_unit: no +cases=DIR");
@@ -500,6 +886,10 @@ module ozk_tb_ilc;
       $fatal(1);
     end
     code = $fscanf(handle, "%d", count);
+    if (code != 1 || count > MAX_ROWS) begin
+      $display("FAIL ilc_unit: passes.txt has no usable row count");
+      $fatal(1);
+    end
     for (int row = 0; row < count; row++) begin
       for (int f = 0; f < FIELDS; f++) begin
         code = $fscanf(handle, "%d", table_rows[row][f]);
@@ -510,9 +900,25 @@ module ozk_tb_ilc;
       end
     end
     $fclose(handle);
+    handle = $fopen({dir, "/abort_rows.txt"}, "r");
+    if (handle == 0) begin
+      $display("FAIL ilc_unit: cannot open %s/abort_rows.txt", dir);
+      $fatal(1);
+    end
+    for (int kind = 0; kind < 4; kind++) begin
+      code = $fscanf(handle, "%d", abort_rows[kind]);
+      if (code != 1 || table_rows[abort_rows[kind]][0] != kind) begin
+        $display("FAIL ilc_unit: abort_rows.txt entry %0d is wrong", kind);
+        $fatal(1);
+      end
+    end
+    $fclose(handle);
 
     repeat (4) @(negedge clk);
     rst_n <= 1'b1;
+    repeat (2) @(negedge clk);
+
+    gain_tests(dir);
 
     // reference through the actuator, then u1, then the iterations
     start_playback(CAP_MEM_REF, 10, 1'b0);
@@ -522,6 +928,12 @@ module ozk_tb_ilc;
       run_pass(row, fields, dir, 1'b0);
       repeat (PASS_GAP) @(negedge clk);
       if (row == 0) start_playback(CAP_MEM_PLAY0, 10, 1'b0);
+      repeat (PASS_GAP) @(negedge clk);
+    end
+
+    abort_tests(dir, table_rows, abort_rows);
+    for (int kind = 0; kind < 4; kind++) begin
+      timeout_trial(abort_rows[kind], table_rows[abort_rows[kind]], dir);
       repeat (PASS_GAP) @(negedge clk);
     end
 
@@ -541,16 +953,28 @@ module ozk_tb_ilc;
     if (pass_busy || play.valid || play_active) fail("reset did not stop the engine");
     @(negedge clk);
     rst_n <= 1'b1;
+    last_step = 0;
+    last_halvings = 0;
     start_playback(CAP_MEM_REF, 10, 1'b1);
     run_pass(0, fields, dir, 1'b1);
     repeat (PASS_GAP) @(negedge clk);
     stop_playback();
     repeat (PASS_GAP) @(negedge clk);
 
+    for (int state = 1; state < STATES - 1; state++) begin
+      $display("aborts in %s: %0d", state_names[state], aborts_in_state[state]);
+      if (aborts_in_state[state] == 0) fail($sformatf("no abort in %s", state_names[state]));
+    end
+    if (drains == 0) fail("no abort left a write to drain");
+    if (auto_passes < 3) fail($sformatf("only %0d automatic-step passes", auto_passes));
     if (play_pairs < 10000) fail($sformatf("only %0d playback pairs checked", play_pairs));
     if (switches != arms || arms == 0)
       fail($sformatf("%0d buffer switches for %0d completed update passes", switches, arms));
     if (errors == 0) begin
+      $display(
+          "ilc_unit abort: %0d aborts (%0d with playback), busy low within %0d clocks, playback request gone within %0d, %0d drained writes, %0d stray pairs ignored, %0d watchdog failures at %0d clocks, %0d automatic steps exact within %0d clocks, %0d automatic-step passes",
+          aborts, play_aborts, pass_abort_max, play_request_max, drains, stray_pairs, timeouts,
+          STREAM_TIMEOUT_CLOCKS, gain_checks, auto_latency_max, auto_passes);
       $display(
           "PASS ilc_unit: %0d passes (%0d reruns), %0d exact samples, gain law within %0d LSB, %0d at the clip limit, %0d playback pairs, %0d switches within %0d clocks, pass overhead at most %0d clocks a run",
           passes_run, reruns, exact_samples, gain_worst, clipped, play_pairs, switches,
