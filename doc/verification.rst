@@ -1,0 +1,636 @@
+Verification
+============
+
+Every unit is checked against one transaction-level reference model, written
+from the specification without reference to the RTL. Where the RTL and the
+specification disagree, the specification decides.
+
+Reference model
+---------------
+
+The model is the Python package ``ozk_model`` in ``dv/model``. It needs NumPy
+and SciPy. The actuator part is bit-exact to the arithmetic of the interface
+specification, and the adaptation part is floating point.
+
+==============  ==============================================================
+Module          Contents
+==============  ==============================================================
+constants.py    build constants, compared with ``ozk_pkg`` by the self-check
+actuator.py     bit-exact actuator, double-precision actuator, selection logic
+gmp.py          GMP basis, least squares, loaded Cholesky, LUT generation
+adapt.py        ILC laws and loop, averaging, Farrow alignment, delay search
+metrics.py      NMSE, in-band NMSE and ACLR
+==============  ==============================================================
+
+Bit-exact actuator
+~~~~~~~~~~~~~~~~~~
+
+``actuator.simulate`` takes a ``Stimulus``, which holds one row per clock of
+everything an actuator sees at its ports: reset, traffic and playback pairs
+with their valid and strobe bits, source select, arm and armed selection,
+strobe timeout, peak limit, branch delays and lags, shadow writes and read
+requests. It returns the model's view of every input clock, and
+``actuator.finish`` applies the limiter and guard. The pair presented in
+clock ``t`` leaves in clock ``t + ACT_LATENCY``.
+
+The model is vectorized with NumPy ``int64`` over all samples of a run, so
+100,000 pairs take a few seconds. Only the selection logic and the LUT
+snapshots run clock by clock. It follows these rules.
+
+* Inputs presented while ``i_rst_n`` is low are ignored. A reset clears the
+  selection to bypass, the pending change and the tap history, and a pair
+  leaves only if no reset was sampled while it was in flight.
+* An arm in clock ``a`` is pending from clock ``a + 1``. The change is applied
+  to the first pair after clock ``a`` that carries a frame strobe, or to the
+  pair of clock ``a + T + 1`` for a strobe timeout ``T`` other than zero. In
+  the second case the timeout counts even when that pair carries a strobe.
+  A new arm replaces a pending one and restarts its timeout.
+* A pair reads the bank content written before the clock it was presented.
+  The model flags any shadow write into a bank that a pair in flight uses,
+  because such a stimulus has no defined result.
+* The limit is taken per pair at two clocks, at the limiter input and at the
+  guard, so a test can move it in mid-traffic. The clocks are arguments of
+  ``finish``, and the testbench passes the ones given in the actuator
+  document (20 and 25).
+
+The double-precision model uses the same LUT nodes with the exact ``|x|``, a
+real-valued interpolation between the nodes, no rounding, a 16-bit clamp of
+each component and a limiter that scales to exactly ``LIM/|y|``. It is the
+reference for the requirement that the actuator output stays within -60 dB
+NMSE of a double-precision model of the same LUTs.
+
+Adaptation model
+~~~~~~~~~~~~~~~~
+
+The adaptation functions follow "Iterative Learning Control for RF Power
+Amplifier Linearization" (sections III and IV) and the architecture. Where
+the documents leave a choice open, the model takes the one in this table.
+
+===================  ================================================================
+Function             Rule
+===================  ================================================================
+ilc_init             ``u1 = yd / gavg``, not clipped
+linear_update        ``u + gamma e``
+gain_update          ``u + beta e u / y``, and ``u + gamma e`` where ``|y|`` is below
+                     the amplitude threshold
+run_ilc              ``|u|`` is clipped to the PA maximum input after every update.
+                     From iteration 2 an error norm above ``rho`` times the previous
+                     one halves the step of the active law (``beta`` for the gain law)
+                     and the update is redone from ``u_k``. A second detection
+                     aborts. With automatic step, ``gamma = 2/(Jmin + Jmax)`` is set
+                     from the first measurement, before its update.
+gain_extremes        smallest and largest ``|y| / |u|`` where ``|yd|`` is at or above
+                     the amplitude threshold
+coherent_average     mean over the repetitions
+ls_farrow            six taps at offsets -2 to 3, cubic in the fraction, fitted by
+                     least squares over ``|f| <= 0.17``
+search_delay         peak of ``|c|^2`` over the window and one guard lag each side,
+                     parabolic fit, then the Farrow-shifted capture at
+                     ``delta - 1/4``, ``delta`` and ``delta + 1/4`` over the whole
+                     capture and a second fit. A peak on a guard lag is out of window.
+complex_gain         ``g = sum y yd* / sum |yd|^2``, and ``c = 1/g``
+basis                ``x(n - m_k) |x(n - m_k - g_k)|^(2p)`` for every enabled
+                     ``coeff_map_t`` entry, circular over the capture
+solve_cholesky       loading ``lambda trace / 32``, pivots on the diagonal of the
+                     factor, condition estimate ``(max pivot / min pivot)^2``,
+                     ``||theta||^2`` limit, column scale removed at the end
+lut_float64          ``LUT_k(r) = sum_p c_kp r^(2p)`` at ``r = i/64``, rounded to
+                     nearest even, saturated to Q3.13 and counted
+lut_fp32             the same by Horner's rule in FP32, with or without a fused
+                     multiply-add
+lut_generator        the LUT generator's own order: per branch from the highest power
+                     down, further coefficients at one power added in index order,
+                     every product and sum rounded to FP32 per component
+nmse_db, aclr_db     NMSE and ACLR as defined in section V of the ILC paper, with the
+                     channel bandwidth and spacing as arguments
+===================  ================================================================
+
+Self-checks
+~~~~~~~~~~~
+
+``make test-model_selfcheck`` runs the scripts in ``dv/model/tests``. The
+bit-exact model is also compared with a second, clock-by-clock
+implementation (``scalar_actuator.py``) that shares no code with it.
+
+========================================  ====================================================
+Check                                     Result
+========================================  ====================================================
+constants against ``ozk_pkg``             equal
+CORDIC magnitude, 420,000 inputs          at most 1.29 LSB, within one unit of the 12th
+                                          significant bit from 4096 up, 11.8 significant
+                                          bits between 2048 and 4096
+limiter, steady limit, 300,000 samples    no output above the limit, guard never fires,
+                                          scale never above ``LIM/|y|``
+vectorized against clock-by-clock model   identical on 3,000 clocks with resets, swaps,
+                                          re-arms and a moving limit
+bit-exact against double precision        -67.7 dB NMSE, 0.21% of pairs limited
+linear ILC on a memoryless PA             converges without detection for ``gamma`` up to
+                                          1.9/Jmax, flagged at 2.2/Jmax and 2.5/Jmax,
+                                          halved once at 3/Jmax, aborted at 5/Jmax
+averaging gain on noise, L = 1 to 64      within 0.13 dB of ``10 log10(L)``
+delay search over fractions 0 to 0.95     0.031 samples from the parabola alone, 0.0007
+                                          after refinement, aligned in-band NMSE -67 dB
+Farrow filter over 100 MHz                -73.1 dB, against -41.9 dB for cubic Lagrange
+loaded Cholesky against ``lstsq``         8.5e-12 relative difference, limits trigger
+tracking step on an identity plant        reaches the target set, damped by ``mu``
+FP32 Horner against float64 LUT           within 1 LSB, and the generator order within 0 LSB
+ILC, GMP fit, actuator, PA with memory    -24.6 dB without DPD, -63.6 dB with the fitted
+                                          LUTs in the bit-exact actuator model
+========================================  ====================================================
+
+The CORDIC result means that the specified arithmetic, which rounds the final
+magnitude down, gives slightly less than 12 significant bits for magnitudes
+between 2048 and 4096 (-24 to -18 dBFS). Its effect on the output is far
+below the -60 dB target.
+
+Actuator testbench
+------------------
+
+The actuator has its own testbench, ``ozk_tb_actuator`` in
+``dv/tb/actuator``. It is a plain module that reads one stimulus line per
+clock from a file, drives every port of ``ozk_actuator`` and writes every
+output of the same clock to a second file. Python writes the stimulus from
+the reference model's ``Stimulus`` and checks the outputs against the model.
+One Verilator build is made for each branch count (12 and 1) and runs every
+stimulus file, several at a time. Every run has a cycle watchdog. Runs start
+with all registers at zero, except two runs of the reset test that start
+from random register values, so that a fault seen only from a random state
+does not hide the results of the other tests.
+
+Stimulus line
+~~~~~~~~~~~~~
+
+A line holds 22 hexadecimal fields, separated by spaces. The outputs recorded
+for a line are those of the clock before its inputs are driven.
+
+=====  ===================  ======================================================
+Field  Contents             Port
+=====  ===================  ======================================================
+1-3    reset, valid, slot   ``i_rst_n``, ``i_tx_valid``, ``i_tx_slot``
+4      traffic pair         ``i_tx_pair`` (16 digits, ``pair_t``)
+5-8    source, playback     ``i_src_play``, ``i_play`` valid, first and pair
+9-10   arm, selection       ``i_arm``, ``i_arm_sel``
+11     strobe timeout       ``i_strobe_timeout`` (8 digits)
+12     peak limit           ``i_peak_limit`` (4 digits)
+13-17  shadow write         ``i_lut_wr`` valid, bank, branch, node, data (I above Q)
+18-21  read request         ``i_lut_rd_en``, bank, branch, node
+22     branch taps          ``i_branch_cfg``, two digits a branch, last branch first
+=====  ===================  ======================================================
+
+Checks
+~~~~~~
+
+Every run checks these against the model.
+
+* Each output pair equals the model bit for bit, and it is zero whenever
+  ``o_dac_valid`` is low.
+* The ``o_dac_valid`` pattern fits exactly one latency, and it must be
+  ``ACT_LATENCY`` (28). Random valid gaps make the fit unique.
+* No output sample exceeds the limit in force at the guard.
+* ``o_ack``, ``o_timeout_hit``, ``o_armed``, ``o_live_sel``, ``o_drain`` and
+  ``o_tap`` follow the model one clock later, ``o_guard_hit`` marks the
+  clamped pairs 28 clocks after they were presented, and the read port
+  returns the written node one clock after the request and holds it.
+* In the swap tests every output pair is also compared with the model under
+  each single selection, and a pair whose two lanes match two different
+  selections is counted as mixed.
+* The NMSE against the double-precision model is measured for every run with
+  DPD selected.
+
+Tests
+~~~~~
+
+=====================  ==================================================================
+Test                   Stimulus
+=====================  ==================================================================
+actuator_bitexact      Gaussian traffic at -20, -14 and -9 dBFS, an NR carrier at
+                       -12 dBFS, random LUT nodes, valid gaps, about 0.1% of samples
+                       over the limit, loads and swaps between both banks and bypass
+actuator_taps          every delay and lag with ``m + g <= 15`` on some branch, and
+                       ``m + g = 15`` on all branches, with a distinct gain per branch
+actuator_swap          arms at every pair phase from the strobe clock to two slots
+                       before it, with slots every 1, 3 and 8 pairs and strobes on
+                       invalid pairs. Timeout off, short and expiring next to a strobe,
+                       re-arms while pending, and playback with repetition starts
+actuator_limit         the limit lowered by large and 1-LSB steps, a random walk per
+                       clock, 0, 1 and 65535, and changes in bypass
+actuator_reset         resets of 1 to 40 clocks in traffic, while armed, while
+                       draining and during a load, inputs valid during reset, a
+                       valid pair in the first clock after every reset, and two runs
+                       from random register values
+actuator_lut_read      both banks read back during traffic, branches past the last,
+                       and reads in the clock of a write to the same node
+actuator_nmse          NR carriers at -10 and -16 dBFS and Gaussian traffic. It fails
+                       above -60 dB NMSE against the double-precision model.
+actuator_small         bit-exact, swap, limit and tap tests with one branch
+actuator_bank          the actuator with the bank manager, described below
+=====================  ==================================================================
+
+Measured figures
+~~~~~~~~~~~~~~~~
+
+=======================================  =============  ================================
+Figure                                   Target         Measured
+=======================================  =============  ================================
+forward latency, every mode              at most 32     28 in every run
+NMSE against the double-precision model  -60 dB         -64.2 dB worst (NR at -10 dBFS)
+output pairs mixing two selections       none           none over 1,656 flips
+guard hits with a steady limit           none           none
+=======================================  =============  ================================
+
+Actuator with the bank manager
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A second top, ``ozk_tb_actuator_bank``, connects one actuator to an
+``ozk_bank_mgr`` with one chain, as in the block. The testbench plays the
+register block and the job units. It passes an APB LUT write or discard only
+while ``store_err`` is ``ERR_NONE``, a configuration write only while
+``config_open`` is high, an enable only while ``enable_refused`` is low, and
+a job write only while ``shadow_open`` is high, and it records which requests
+were passed. It also records the arms and shadow writes that the actuator
+took at each clock.
+
+The run (``actuator_bank``) is a directed sequence with sparse, explicit slot
+strobes, so every flip falls on a known clock. Its expectations are written
+from the bank manager document next to the events: bank states, owners, trial
+state, shadow index and window, held requests, the answer to each job
+request, which requests are refused, each arm and its selection, and the log
+entries. The actuator's outputs are checked bit for bit as in the other
+tests, with the arms and writes it took from the manager.
+
+=====================  ==================================================================
+Part                   Stimulus
+=====================  ==================================================================
+reset and enable       both banks empty, enable refused before and after an APB load
+trial and commit       an APB load adopted by a job, a commit refused before the flip,
+                       a trial flipped at a strobe and committed
+shadow window          writes, a discard and a configuration write refused while a
+                       disable is armed, a write refused while draining and passed
+                       after it
+configuration write    both banks emptied, an enable refused after it
+rollback               a job load, trial, rollback with ``ERR_NOT_BETTER``, a write
+                       refused while rolling, a second trial committed
+enable and disable     a disable and an enable applied at strobes, a repeated enable
+                       that arms nothing, a disable held while a job runs
+abort and timeout      a trial withdrawn before its flip, an enable applied by the
+                       strobe timeout
+=====================  ==================================================================
+
+Top-level testbench
+-------------------
+
+The top-level testbench ``ozk_tb_top`` in ``dv/tb/top`` drives every port of
+``ozk_dpd_macro`` (``ozk_dpd_small`` when compiled with ``OZK_TB_SMALL``). It
+is built once per top, and the test is chosen at run time with
+``+TEST=name``, so that all top-level tests share one Verilator build. Every
+run applies an 8-clock reset first and has a cycle watchdog
+(``+MAX_CYCLES``). A run prints one ``PASS`` or ``FAIL`` line with its
+figures, and the make target passes only on that ``PASS`` line. Stimulus
+seeds are fixed.
+
+==================  ===========================================================
+Component           Job
+==================  ===========================================================
+APB master          APB4 reads and writes with ``PSTRB``. Each access is
+                    checked against the expected ``PSLVERR`` and fails after
+                    64 wait states. Wait states and the completion clock of
+                    every access are recorded.
+CFR driver          One per chain. Drives a pair on every clock from a pair
+                    file, from random samples or from a directed queue, valid
+                    with a programmed probability, with a slot strobe on every
+                    N-th valid pair. Invalid pairs carry random data and
+                    strobes, which the block must ignore.
+DAC sink            One per chain. Records every output pair with its clock
+                    and checks that ``o_dac_pair`` is zero while
+                    ``o_dac_valid`` is low.
+plant               The PA of every chain and the ORx, described below.
+limiter reference   The limiter and guard arithmetic of the interface
+                    specification, in ``ozk_tb_limiter_pkg``.
+==================  ===========================================================
+
+A pair driven on a rising edge is present in the clock that the edge starts,
+and the sink files an output under the clock in which it is present, so the
+latency is the difference of the two clock numbers. The APB master changes
+its outputs on the falling edge. Two nonblocking drives of ``PSEL`` on one
+rising edge, the end of one transfer and the start of the next, were not
+resolved in program order by the simulator, and the falling edge avoids
+them. A transfer requested on a rising edge still presents its setup phase
+in the clock that edge starts.
+
+The reset monitor checks ``o_dac_valid`` and ``o_pready`` in every clock in
+which ``i_rst_n`` is low, the first one included, because the interface
+specification states both for as long as the input is low. Only the first
+clock of the power-on reset is left out.
+
+Tests
+~~~~~
+
+=================  ===========================================================
+Test               Stimulus and checks
+=================  ===========================================================
+top_bypass         An NR carrier of 100 MHz on chains 0 and 2 (two of 100 MHz
+                   side by side on chain 2), full-scale random samples on
+                   chains 1 and 3, 20% valid gaps on chains 2 and 3, limit at
+                   65535. The latency is fitted per chain from the whole
+                   record and must be ``ACT_LATENCY`` in every chain. Every
+                   output pair must then equal its input exactly.
+top_peak_limit     Samples spread evenly in magnitude up to the corner of full
+                   scale, the four corners and samples at each limit and
+                   within 2 LSB of it, 10% valid gaps. Limits are lowered,
+                   raised, and written twice back to back in mid-traffic. Every
+                   output is compared with the limiter reference. The ports
+                   do not show where the limiter input and the guard sit, so
+                   near a change every placement with the guard after the
+                   limiter input is tried, and one must reproduce every output.
+                   ``CH_GUARD_COUNT`` must equal the pairs that placement
+                   clamps. Independently of the placement, no sample may
+                   exceed the largest limit in force in its last 29 clocks,
+                   and an over-limit sample at a steady limit must keep at
+                   least 98% of it.
+top_reset          Two resets in full traffic (12 clocks and 1 clock), with a
+                   write held on the bus through the longer one. ``PREADY``
+                   and every ``o_dac_valid`` must stay low, the held write must
+                   not land, every readable register must hold its reset
+                   value, and no pair may leave within ``ACT_LATENCY`` clocks
+                   of the release. An APB access and a CFR pair start in the
+                   first clock after each reset. The first pair must leave
+                   exactly ``ACT_LATENCY`` clocks later, and every pair after
+                   it must be exact.
+top_regs           ``ID`` at all four byte offsets and ``BUILD``, the reset
+                   value of every readable register without wait states, write
+                   and read-back of every read-write register with full,
+                   alternating and empty strobes, byte 0 of the coefficient
+                   map, refused writes (read-only, out-of-range fields,
+                   unlisted job code, DPD enable with no committed bank, delay
+                   plus lag over 15), ``o_orx_sel`` against ``ORX_SELECT``,
+                   unmapped reads (``PSLVERR``, zero, not logged), and enough
+                   unmapped writes to overflow the error log. Every log entry
+                   is read back and compared, then the overflow status and
+                   interrupt are checked and cleared.
+top_plant          Traffic in bypass into the plant, with a thermal step and a
+                   drift, ORx steering through ``CAP_CTRL``, a one-sample
+                   slip, blanking and a valid gap. The plant log is replayed
+                   by the Python mirror, described below, and a log without
+                   its end line fails.
+=================  ===========================================================
+
+Every test except ``top_reset_random`` starts with all registers at zero
+(``+verilator+rand+reset+0``), so that a fault seen only from a random state
+does not hide the other results. ``top_reset_random`` runs ``top_reset``
+from random register contents (``+verilator+rand+reset+2``). ``+APB_TRACE`` prints every APB transfer. The Small-cell top is
+built by ``make build/top_tb/small/Vozk_tb_top`` and runs the same tests as
+``test-top_small_bypass``, ``test-top_small_peak_limit`` and
+``test-top_small_regs``, which are not part of ``make test``.
+
+Results
+~~~~~~~
+
+=================  ==========================================================
+Test               Measured on the Macro build
+=================  ==========================================================
+top_bypass         latency 28 clocks in all four chains, 21,620 valid pairs
+                   equal to their input
+top_peak_limit     22,055 pairs at a steady limit and 177 next to a change
+                   equal to the limiter reference, 23,080 limited samples at
+                   least 98% of the limit, guard counts 10, 5, 0 and 7 as
+                   predicted, explained by the limiter input 8 clocks and the
+                   guard 2 or 3 clocks before the output
+top_regs           95 register words at their reset values without wait
+                   states, 51 read-write registers written and read back, 38
+                   unmapped addresses, log overflow and its interrupt
+top_plant          PA outputs equal to 1.4e-15 of their RMS, all 11,008 ORx
+                   codes equal, interpolator -68.8 dB against an ideal delay,
+                   noise 0.08 dB from the programmed SNR, 35 samples over range
+top_reset          fails, ``o_dac_valid`` is high in the first clock of each
+                   reset
+top_reset_random   fails as ``top_reset``, and earlier on an RTL assertion
+                   that fires on random register contents in the first clock
+                   of the power-on reset
+=================  ==========================================================
+
+Two internal assertions of the RTL also stop runs: one in the actuator during
+a reset in traffic (``top_reset``), and one in the ORx steering when
+``CAP_CTRL.ORX_SELECT`` is written with no job running (``top_regs`` and
+``top_plant``). The figures above were taken with assertions disabled at run
+time for those runs.
+
+Plant models
+------------
+
+The plant (``ozk_tb_plant`` in ``dv/tb/plant``, classes in
+``ozk_plant_pkg``) puts a PA behind every DAC output and one observation
+receiver behind the PAs, steered by ``o_orx_sel``. It is written in real
+arithmetic. The Python module ``ozk_model.plant`` mirrors it with the same
+equations and parameters, and ``ozk_model.waveform`` writes the NR test
+signals. Samples are in full-scale units, so a DAC code is divided by 32768
+and an ADC code of ``W`` bits is the value times ``2^(W-1)``.
+
+The plant counts clocks ``P`` from its last restart. The DAC pair sampled in
+clock ``P`` holds samples ``2P`` and ``2P + 1``, and the ORx pair it drives
+for clock ``P`` holds samples ``2P + 2`` and ``2P + 3`` in the same count.
+The ORx delay ``D`` is therefore measured in samples from the DAC port to
+the ORx port. A command given in clock ``P`` acts from the samples of clock
+``P + 1`` on.
+
+PA
+~~
+
+Each chain has its own PA, a Wiener-Hammerstein model with a slow thermal
+gain and phase at its output.
+
+#. Input filter ``v(n) = sum_k a_k x(n - k)``, four complex taps.
+#. Rapp AM/AM ``A(r) = G r / (1 + (G r / A_sat)^(2p))^(1/(2p))`` and Saleh
+   AM/PM ``phi(r) = alpha r^2 / (1 + beta r^2)`` on ``r = |v|``, so
+   ``w = A(r) v / r exp(j phi(r))``.
+#. Output filter ``z(n) = sum_k b_k w(n - k)``, four complex taps.
+#. ``y = 10^(g/20) exp(j theta) z``. Per sample, ``g`` moves to its target
+   as ``g = (1 - 1/tau) g + g_target/tau``, and ``theta`` likewise.
+
+=========================  ===================================
+Parameter                  Default
+=========================  ===================================
+``G``                      1.0
+``A_sat``                  0.8
+``p``                      2
+``alpha``, ``beta``        0.8 rad, 2.0
+``a_0`` to ``a_3``         1, 0.12 - 0.05j, 0.02 + 0.03j, 0
+``b_0`` to ``b_3``         1, -0.06 + 0.04j, 0, 0
+``g``, ``theta``           0 dB, 0 degrees
+=========================  ===================================
+
+``step`` sets ``g`` and ``theta`` at once, and ``drift`` sets new targets
+with a time constant ``tau`` in samples. The PA output of every chain is
+kept for the current clock (``pa_re``, ``pa_im``), so a closed-loop test can
+score it against the desired signal at the plant's own delay.
+
+Observation receiver
+~~~~~~~~~~~~~~~~~~~~
+
+#. ``s(n) = sum_k h(k) y_c(n - D - k)`` for ``k`` from -11 to 12, where
+   ``c`` is the chain on ``o_orx_sel``. ``h(k)`` is ``sinc(k - mu)`` times a
+   Blackman-Harris window of half width 12, scaled to a sum of one. Its
+   error against an ideal delay is below -100 dB up to 0.17 of the sample
+   rate, and ``D`` must be at least 13.
+#. ``t = g_orx exp(j theta_orx) s``, multiplied by the blanking gain (0)
+   while blanking is on.
+#. ``t + sigma (n_I + j n_Q)`` with ``sigma = rms / sqrt(2 10^(SNR/10))``,
+   where ``rms`` is the signal RMS at which the SNR is defined. The
+   Gaussian pair of sample ``n`` comes from ``n`` and the seed alone
+   (splitmix64 and Box-Muller), so Python draws the same noise.
+#. ``floor(t 2^(W-1) + 0.5)`` per component, saturated to ``W`` bits, with
+   the lane's overrange flag set when either component saturates. ``W`` is
+   14 in the Macro build and 10 in the Small-cell build.
+
+``slip`` moves ``D`` by a number of samples, ``blank`` switches blanking,
+and ``gap`` drops ``i_orx_valid`` for a range of clocks. While
+``i_orx_valid`` is low the pair and the flags carry random data.
+
+Python mirror
+~~~~~~~~~~~~~
+
+The plant writes every parameter, every command and, per clock, the DAC
+samples, the PA outputs, the ORx codes and flags and ``o_orx_sel`` to a log.
+``plant.py`` replays the log and checks that the PA outputs agree to 1e-9
+of their RMS, that the ADC codes agree with at most 0.1% off by one LSB
+(double rounding can differ between the two), that the interpolator is
+within -60 dB of an ideal band-limited delay on the NR signal, and that the
+noise in the logged codes is within 0.3 dB of the programmed SNR.
+
+NR waveforms
+~~~~~~~~~~~~
+
+``waveform.py`` fills every resource element of a py3gpp resource grid with
+random 256QAM symbols and modulates it at 614.4 Msps. Carriers are given as
+bandwidth, subcarrier spacing and offset, so two 100 MHz carriers at -50 and
++50 MHz give 200 MHz of occupied bandwidth. The sum is scaled to the
+programmed RMS, clipped in magnitude and rescaled until the crest factor
+settles at the programmed value (8 dB), and quantized to Q1.15 pairs with
+lane 1 in the upper half of each 64-bit word. The test signals are written
+into the build folder at test time.
+
+Identification tests
+--------------------
+
+The identification tests drive the Macro top ``ozk_dpd_macro`` from its
+ports and registers only. Their top, ``ozk_tb_identify`` in
+``dv/tb/identify``, is built once and picks its test with ``+TEST``. It
+reuses the APB master, the CFR driver, the DAC sink and the plant of the
+top-level testbench, and adds a per-clock trace of the chain under test
+(chain input, DAC output, PA output and ORx port) and dumps of the capture,
+LUT and theta windows. Tests that need the reference model end with a
+``DONE`` line, and ``score_identify.py`` reads the dumps and prints the
+verdict. A run that printed ``FAIL`` or no ``DONE`` line is never scored as
+a pass.
+
+Setup
+~~~~~
+
+One chain (chain 0) carries traffic and the others are idle. The traffic is
+a 100 MHz NR carrier at -14 dBFS RMS with an 8 dB crest factor, band-limited
+in the FFT so that it repeats exactly every N samples, played at one valid
+pair per clock with a slot strobe every 64 pairs. REF captured at any point
+of the traffic is therefore a rotation of one period. The signals and the
+gains of the PA below are made by ``dv/tests/cases/identify_cases.py`` and
+kept in ``dv/tests/cases`` (``make identify-cases`` rewrites them).
+
+=========================  ==================================================
+Setting                    Value
+=========================  ==================================================
+PA                         plant default with memory, or its static part only
+                           (memoryless, divergence test)
+ORx delay and fraction     40 samples (41 for odd D), 0.3 sample
+ORx gain and phase         0.9, 30 degrees
+ORx SNR                    40 dB, 60 dB in the divergence test
+CAP_SETTLE                 256 clocks
+ILC_INIT_GAIN              1/1.0727, the PA's small-signal gain
+ILC_STEP (beta), ILC_RHO   0.75, 1.0
+SOLVER_LOADING             1e-5
+branches k = 0 to 11       delay ``k mod 4``, lag ``k div 4``
+coefficients 0 to 11       branch ``j div 3`` at power ``j mod 3``
+coefficients 12 to 27      branch ``4 + (j-12) div 2`` at power 1 or 2
+coefficients 28 to 31      disabled
+=========================  ==================================================
+
+The loading is ten times the default because the pivot-ratio estimate of
+this basis without column scaling is 3e6 at 1e-6, above the default limit of
+1e6, and 5e5 at 1e-5. In the model the larger loading costs less than 1 dB
+of closed-loop NMSE (-60 dB instead of -61 dB).
+
+The alignment registers are written from the plant with ``KNOWN`` set. The
+integer delay is ``D = 2 ACT_LATENCY + 40``, the playback index of a pair
+entering the actuator against the index of the ORx sample of the same PA
+output. The gain is ``c = 1/(0.9 e^(j30))``, so the learning target is a PA
+output equal to yd. The step gamma (``CH_ALIGN_STEP``) is given as a
+multiple of Jmax, the largest ``|y|/|u|`` over samples at or above the
+amplitude threshold in iteration 1, which the case generator computes on
+the Python mirror of the plant (1.318 with memory, 1.000 without, N = 2,048).
+Step, rho and initial gain are written as unsigned Q2.14 as the register
+map gives them. Registers start at zero in these runs, because random
+initial state is the subject of the reset tests.
+
+Tests
+~~~~~
+
+=====================  ========================================================================
+Test                   Stimulus and checks
+=====================  ========================================================================
+identify_linear        IDENTIFY with the linear law, N = 2,048, L = 8, K = 6, gamma = 1/Jmax,
+                       40 dB ORx SNR. It must commit bank 0. The candidate NMSE registers
+                       must agree within 0.1 dB with the model's NMSE of the verification
+                       capture, read through the capture window and aligned with the
+                       programmed D, fraction and c. The live NMSE registers must agree within
+                       0.5 dB with the NMSE at the PA output while the baseline plays yd. The
+                       closed-loop NMSE of the PA output in traffic against the chain input at
+                       the plant's true delay (the forward latency) must be -40 dB or better,
+                       and the best lag must be zero. ACLR at +-100 MHz is printed.
+identify_gain          The same with the instantaneous-gain law (beta = 0.75).
+identify_bitexact      IDENTIFY with N = 2,048, L = 8, K = 2. The shadow LUTs are read through
+                       the LUT window during the verification capture and must equal the
+                       model's LUT generator applied to the committed theta. Traffic after
+                       the commit must equal the bit-exact actuator model with those LUTs on
+                       every pair, and its NMSE against the double-precision model must be
+                       -60 dB or better.
+identify_selection     The first IDENTIFY after reset, as above. Every DAC pair is classed as
+                       bypass of yd, candidate output of yd (bit-exact model, cyclic history)
+                       or neither. No pair mixes the two in its lanes, traffic before the job
+                       is bypass, the baseline is bypass, the candidate starts at yd pair 0 (a
+                       repetition start) and no bypass pair follows it. At most 8 pairs of
+                       neither kind are allowed at the return to traffic, where the tap line
+                       still holds playback samples.
+identify_rollback      IDENTIFY to a commit, then IDENTIFY with MARGIN = 0xFFFF. The second job
+                       must end with ERR_NOT_BETTER and JOB_ERROR, log ERR_NOT_BETTER in
+                       PHASE_DECIDE, leave bank 0 live and committed with its theta unchanged,
+                       and leave one period of traffic output bit for bit as before.
+identify_diverge       Memoryless PA, 60 dB SNR, N = 2,048, L = 4, K = 5, MARGIN of 0 dB, three
+                       jobs with gamma = 1.5, 3 and 5 over Jmax. A rerun of the update pass
+                       shows as a PHASE_UPDATE lasting more than 3N/4 + 100 clocks in one
+                       iteration. 1.5/Jmax must run no rerun and 3/Jmax exactly one, both end
+                       without ERR_DIVERGED and with a candidate NMSE below -35 dB. 5/Jmax
+                       must end with ERR_DIVERGED logged and the live set and its theta
+                       unchanged.
+identify_abort         A reference IDENTIFY (N = 2,048, L = 1, K = 2) records the phases it
+                       passes through. ABORT is then written in each of them in turn. Each
+                       job must end with ERR_ABORTED and JOB_ERROR, with bank 0 live and
+                       committed, its theta unchanged and the traffic output as before. Then
+                       a MONITOR written during a capture must answer PSLVERR and log
+                       ERR_BUSY while the job completes. Back-to-back capture window reads
+                       during an IDENTIFY must see at most 14 wait states and leave the job
+                       within 10% of the reference clock count. A timer MONITOR on chain 1
+                       between REF_CAPTURE and IDENTIFY with USE_REF must leave chain 0's REF.
+                       An APB load of a unity LUT must survive a timer TRACK (skipped) and a
+                       commanded TRACK (ERR_OWNED_STORE), and VERIFY must then score the load
+                       within 2 dB of the bypass NMSE. An ABORT in PHASE_DECIDE or later may
+                       meet a job that has already finished, so there only the end state
+                       (trial idle, no job owning the chain) is checked.
+identify_average       Two IDENTIFY jobs with N = 2,048, L = 4, K = 1, aborted in PHASE_TRIAL so
+                       that OBS keeps the baseline capture, with D even (96) and odd (97). In
+                       the second, overrange is forced on the ORx pair predicted to be the last
+                       of repetition 1. The committed OBS bank must equal, sample by sample,
+                       the sum of the first L clean repetitions of the logged ORx stream at the
+                       16-clock gap cadence, and the overrange must have hit the last pair of
+                       a rejected repetition. The live NMSE registers must agree within 0.1 dB
+                       with the model's NMSE of the same capture at the programmed D.
+identify_clocks        IDENTIFY with N = 8,192, K = 8, L = 16. It must commit, and both the
+                       testbench's count from the JOB_CMD access to the interrupt and
+                       JOB_CLOCKS must be at most 800,000.
+=====================  ========================================================================

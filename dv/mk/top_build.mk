@@ -1,0 +1,38 @@
+# top-level testbench, one Verilator build per shipped top, shared by the top_* tests
+
+TOP_TB_DIR := $(BUILD)/top_tb
+TOP_TB_MACRO := $(TOP_TB_DIR)/macro/Vozk_tb_top
+TOP_TB_SOURCES := dv/tb/top/ozk_tb_top.f $(wildcard dv/tb/top/*.sv dv/tb/top/*.svh dv/tb/plant/*.sv)
+TOP_TB_SEED := 1
+
+# small C++ functions so that the compile spreads over every core
+TOP_TB_SPLIT := --output-split 4000 --output-split-cfuncs 400
+
+# Runs start with every register at zero, except top_reset_random, so that a
+# fault seen only from a random state does not hide the other results.
+TOP_TB_RUN_FLAGS := +verilator+seed+$(TOP_TB_SEED) +verilator+rand+reset+0
+TOP_TB_RANDOM_FLAGS := +verilator+seed+$(TOP_TB_SEED) +verilator+rand+reset+2
+
+$(TOP_TB_MACRO): $(RTL_MACRO_F) $(wildcard rtl/*.sv) $(TOP_TB_SOURCES)
+	@mkdir -p $(TOP_TB_DIR)/macro
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --timescale 1ns/1ps -f $(RTL_MACRO_F) -f dv/tb/top/ozk_tb_top.f \
+	  --top-module ozk_tb_top -Mdir $(TOP_TB_DIR)/macro -o Vozk_tb_top $(TOP_TB_SPLIT) \
+	  > $(TOP_TB_DIR)/macro.log 2>&1 \
+	  || { tail -40 $(TOP_TB_DIR)/macro.log; exit 1; }
+
+# NR test signals, one 100 MHz carrier and two side by side
+$(TOP_TB_DIR)/nr_100.hex: dv/model/ozk_model/waveform.py
+	@mkdir -p $(TOP_TB_DIR)
+	$(PYTHON) $< --out $@ --samples 12000 --carriers 100:30 --rms-dbfs -12 --crest-db 8 --seed 11
+
+$(TOP_TB_DIR)/nr_2x100.hex: dv/model/ozk_model/waveform.py
+	@mkdir -p $(TOP_TB_DIR)
+	$(PYTHON) $< --out $@ --samples 12000 --carriers 100:30:-50,100:30:50 --rms-dbfs -12 --crest-db 8 --seed 12
+
+# $(1) target name, $(2) binary, $(3) plusargs including +TEST; passes only on
+# the testbench's own PASS line
+define top_tb_run
+	@rm -rf $(BUILD)/$(1) && mkdir -p $(BUILD)/$(1)
+	cd $(BUILD)/$(1) && set -o pipefail && $(abspath $(2)) $(3) 2>&1 | tee sim.log
+	@grep -q '^PASS top_' $(BUILD)/$(1)/sim.log
+endef
