@@ -181,9 +181,13 @@ refused while a change is armed, while a trial runs, and for
 Reset
 -----
 
-There is one clock domain, so one reset covers the whole block. While
-``i_rst_n`` is low ``o_pready`` is low, every ``o_dac_valid`` is low, and the
-chain and ORx inputs are ignored. After reset every chain is in bypass with
+There is one clock domain, so one reset covers the whole block. The reset is
+synchronous. ``o_pready`` is low in every clock in which ``i_rst_n`` is low.
+Every ``o_dac_valid`` is low from the first rising edge of ``i_clk`` at which
+``i_rst_n`` is sampled low until a pair that entered after reset reaches the
+output, so in the clock in which ``i_rst_n`` first falls it still shows the
+pair that was already in flight. The chain and ORx inputs are ignored in
+every clock in which ``i_rst_n`` is low. After reset every chain is in bypass with
 both banks empty, REF is marked empty, per-chain alignment is unknown, the
 sequencer is idle and the error log is empty. Control state is reset. LUT,
 RAM and datapath contents are not, and nothing reads them before they are
