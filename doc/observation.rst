@@ -7,22 +7,25 @@ normalized observation to the ILC engine as the conditioned read stream. It
 contains the capture memory (``ozk_capture_mem``), so every other unit reaches
 REF, PLAY and OBS through one of its client ports.
 
-===================  ==========================================================
-Module               Function
-===================  ==========================================================
-``ozk_obs_steer``    ORx select and settle count
-``ozk_obs_capture``  capture controller, accumulation, repetition decisions
-``ozk_obs_blank``    blanking check of every 256-sample block
-``ozk_obs_slip``     delay slip check of every averaged repetition
-``ozk_obs_search``   delay search and first fractional delay
-``ozk_obs_cond``     conditioned read stream
-``ozk_obs_reader``   word reader with a 4-word buffer, used three times
-``ozk_farrow``       Farrow fractional delay
-``ozk_obs_gain``     multiplication by the complex gain c
-``ozk_word_pack``    pairs into capture words
-``ozk_capture_mem``  five one-port RAMs on a fixed slot schedule
-``ozk_ram_sp``       one-port RAM wrapper
-===================  ==========================================================
+=======================  ==========================================================
+Module                   Function
+=======================  ==========================================================
+``ozk_obs_steer``        ORx select and settle count
+``ozk_obs_capture``      capture controller, accumulation, repetition decisions
+``ozk_obs_blank``        blanking check of every 256-sample block
+``ozk_obs_slip``         delay slip check of every averaged repetition
+``ozk_obs_search``       delay search and first fractional delay
+``ozk_obs_refine``       fractional refinement and gain read
+``ozk_obs_gain_est``     inverse gain c and the loop gain extremes
+``ozk_obs_accumulator``  48-bit sum, one 32-bit add per clock
+``ozk_obs_cond``         conditioned read stream
+``ozk_obs_reader``       word reader with a 4-word buffer, used three times
+``ozk_farrow``           Farrow fractional delay
+``ozk_obs_gain``         multiplication by the complex gain c
+``ozk_word_pack``        pairs into capture words
+``ozk_capture_mem``      five one-port RAMs on a fixed slot schedule
+``ozk_ram_sp``           one-port RAM wrapper
+=======================  ==========================================================
 
 Capture memory
 --------------
@@ -312,7 +315,9 @@ search forms
 with ``y`` the OBS sum cut to its top 16 bits and the REF index taken modulo
 N. Sixteen lags are computed per pass over the 1,024 samples. A pass reads
 132 REF words and 128 OBS words one at a time and takes about 2,100 clocks
-with an idle background slot.
+with an idle background slot. Each lag sum is held in 48 bits in
+``ozk_obs_accumulator``, which adds 32 bits a clock and carries into the
+upper word one clock later.
 
 The peak of ``|c|^2`` is found in lag order, and the first of equal values
 wins. A peak on a guard lag ends the search with ``o_align_fail`` and
@@ -326,19 +331,88 @@ rounded down to 16 fraction bits. The delay ``peak + delta`` is split into
 D and a fraction in [0, 1). The same values at D - 1, D and D + 1 are kept
 as the slip pattern of the chain.
 
-The parabola is biased by up to 0.03 samples for a 200 MHz signal at
-614.4 Msps. The refinement through the Farrow filter at ``delta - 1/4``,
-``delta`` and ``delta + 1/4``, the complex gain, its inverse c and the loop
-gain extremes Jmin and Jmax are not built yet. ``o_align_update`` therefore
-carries the gain and step of ``i_align`` unchanged.
+Fractional refinement
+~~~~~~~~~~~~~~~~~~~~~
 
-``o_align_done`` or ``o_align_fail`` pulses one clock after the search ends,
-together with ``o_align_update.valid``.
+The parabola is biased by up to 0.03 samples for a 200 MHz signal at
+614.4 Msps, so the first estimate ``t0 = peak + delta`` is refined on the
+capture itself. The unit borrows the conditioned read stream for three short
+passes over the 1,024 samples of the search, with the OBS samples read at
+``t0 - 1/4``, ``t0`` and ``t0 + 1/4`` through the Farrow filter, L of the
+capture and c = 1. Each pass forms
+
+``C = sum y_norm(i) conj(yd(i))`` for ``i`` = 0 to 1,023,
+
+with ``y_norm`` cut to 16 bits (1.0 is 16384) and ``yd`` the REF sample. The
+three sums are shifted left together, one bit a clock, until one of them
+fills its top two bits, and their top 16 bits give the powers ``q`` (the
+squared magnitudes with four bits dropped). The estimate is then
+
+``t = t0 + (q(+) - q(-)) / (8 (2 q(0) - q(-) - q(+)))``
+
+with the quotient from ``ozk_seq_div`` rounded down to 16 fraction bits and
+limited to a quarter sample. A curvature that is not positive leaves ``t0``
+in place. ``t`` is split into D and the fraction.
+
+The remaining error comes mostly from the Q2.13 rounding of the Farrow taps,
+which changes the filter gain by a slightly different amount at each probe.
+It reaches about 0.0013 samples at some fractions and averages out over the
+fractions, against the required 0.005 samples.
+
+Gain and loop gain extremes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A fourth pass reads all N samples at D and the refined fraction, again with
+c = 1, and forms
+
+``S = sum y_norm conj(yd)`` and ``E = sum |yd|^2``,
+
+so the complex gain is ``g = S / E``. ``ozk_obs_gain_est`` converts both sums
+to FP32 and forms ``c = 1 / g = E conj(S) / |S|^2`` with ``ozk_fp_rsqrt`` and
+``ozk_fp_mul``. c is rounded to the gain format of ``align_t`` (signed Q6.18)
+and saturated.
+
+On the same pass every sample whose ``|yd|`` is at least ``i_amp_threshold``
+(Q1.15, latched at ``i_align_start``) gives the ratio ``|y_norm| / |yd|``.
+The magnitudes come from ``ozk_cordic_mag`` and the quotient from the table
+reciprocal ``ozk_recip``, and the smallest and largest ratio are kept. They
+are normalized by ``|g|`` (multiplied by ``|c| = E / |S|``), which gives
+
+``Jmin = min |y_norm| / (|g| |yd|)`` and ``Jmax = max |y_norm| / (|g| |yd|)``
+
+in unsigned Q4.12 (``loop_gain_t``), saturated to 65535. They are the values
+that ``ozk_ilc_step`` takes for the automatic step.
+
+Results
+~~~~~~~
+
+``o_align_done`` pulses with ``o_align_update.valid`` when c is known.
+``o_align_update`` then carries ``known`` high, D, the refined fraction, c and
+the step of ``i_align``. ``o_gain_extremes_valid`` pulses on the same clock
+with ``o_jmin`` and ``o_jmax``, unless no sample reached the threshold. The
+extremes hold until the next alignment.
+
+A search that fails raises ``o_align_fail`` one clock after the search ends.
+A gain pass with ``S = 0`` also fails, with ``ERR_OUT_OF_WINDOW``, because the
+capture holds no correlated signal. In both cases ``known`` is low and the
+gain is that of ``i_align``.
+
+The slip pattern of the chain is stored with the result. If the refinement
+has moved D to the next or previous sample, the pattern of the search no
+longer lines up with D, and the chain keeps the flat pattern instead.
+
+While the alignment runs, ``o_cond`` shows no valid pair and ``o_cond_busy``
+stays low. Neither ``i_cond_start`` nor ``i_cap_start`` may be raised then,
+because the passes read the committed OBS bank and use the REF slot that the
+slip check of a capture would borrow. With N = 4,096 and a
+window of 16 lags the whole alignment takes 8,374 clocks, of which the three
+short passes and the gain pass take about 4,100.
 
 Conditioned read stream
 -----------------------
 
-``i_cond_start`` starts one pass over N samples. The PLAY buffer, N, L, the
+``i_cond_start`` starts one pass over N samples (1,024 in a short pass of the
+refinement). The PLAY buffer, N, L, the
 mode and the alignment (D, fraction, c) are latched on the start clock. The
 stream reads REF (slot 2), the named PLAY buffer (slot 1) and the committed
 OBS bank (slot 2) through three word readers. Output starts once the filter
@@ -450,6 +524,10 @@ o_align_done           out  logic                                    delay found
 o_align_fail           out  logic                                    search failed, one clock
 o_align_err            out  err_e                                    ``ERR_OUT_OF_WINDOW`` after a failure
 o_align_update         out  align_update_t                           chain and alignment, valid with done or fail
+i_amp_threshold        in   mag_t                                    ``ilc_cfg_t.amp_threshold``, lowest ``|yd|`` for Jmin and Jmax
+o_gain_extremes_valid  out  logic                                    Jmin and Jmax valid, one clock with done
+o_jmin                 out  loop_gain_t                              smallest normalized gain, Q4.12
+o_jmax                 out  loop_gain_t                              largest normalized gain, Q4.12
 i_cond_start           in   logic                                    read stream start pulse
 i_cond_play_buffer     in   cap_mem_e                                PLAY0 or PLAY1
 i_cond_log2_n          in   [3:0]                                    log2 N
@@ -535,13 +613,22 @@ RAM wrapper         1,024 x 288 and 600 x 64 on macro models, 40,000 clocks    7
 ==================  =========================================================  ==============================
 
 The alignment cases run with ``make test-observation_align`` on the same
-testbench. The expected peak and parabola come from the model, and the
-fraction is also scored against the true delay of the stimulus.
+testbench. The first estimate is compared with the parabola of the model, and
+the refined estimate with a model that shifts the capture through the Farrow
+filter with its quantized taps. The refined estimate is also scored against
+the true delay of the stimulus. The gain cases pass the stimulus through
+``g0 x (1 - 0.12 |x|^2)`` with ``g0 = 0.55 exp(-2.2j)``, and the expected c,
+Jmin and Jmax are computed in NumPy from the captured sums shifted by the
+true delay.
 
-==================  =========================================================  ==============================
-Case                Stimulus                                                   Result
-==================  =========================================================  ==============================
-search edges        window 20 to 43, delay 20, 43, 19 and 44                   20.000, 43.000, two failures
-fraction sweep      delay 31 + 0.05 k for k = 0 to 19, N = 1,024, L = 1        worst error 0.030, limit 0.005
-                                                                               (fails, refinement not built)
-==================  =========================================================  ==============================
+==================  ======================================================  ================================
+Case                Stimulus                                                Result
+==================  ======================================================  ================================
+search edges        window 20 to 43, delay 20, 43, 19 and 44                20.0002, 43.0003, two failures
+fraction sweep      delay 31 + 0.05 k for k = 0 to 19, N = 1,024, L = 1     worst error 0.0013 (limit 0.005),
+                                                                            model within 0.0002
+gain                N = 4,096, L = 4, delay 23.37, threshold 0.05           c within 0.006 % (limit 0.2 %),
+                                                                            Jmin 0.04 %, Jmax 0.41 %
+                                                                            (limit 1 %)
+gain, no extremes   the same with the threshold above every ``|yd|``        c as above, no extremes pulse
+==================  ======================================================  ================================

@@ -476,7 +476,7 @@ module ozk_obs_capture
     end else begin
       o_done   <= 1'b0;
       o_fail   <= 1'b0;
-      clocks_r <= clocks_r + WATCHDOG_W'(1);
+      clocks_r <= clocks_r + 1'b1;
 
       case (state_r)
         ST_IDLE: begin
@@ -571,7 +571,7 @@ module ozk_obs_capture
       log2_l_r <= i_log2_l;
       use_strobe_r <= i_use_strobe;
       delay_odd_r <= i_delay[0];
-      orx_wait_init_r <= WAIT_W'((i_delay + 1'b1) >> 1);
+      orx_wait_init_r <= (i_delay + 1'b1) >> 1;
       settle_r <= i_settle;
       watchdog_r <= i_watchdog;
       reject_limit_r <= i_reject_limit;

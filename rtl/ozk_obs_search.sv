@@ -291,7 +291,6 @@ module ozk_obs_search
   // one OBS sample against 16 lags a clock
   logic mac_issue;
   logic [MAC_STAGES-1:0] mac_pipe_r;
-  logic mac_first_r;
   logic [WINDOW_SAMPLES*2*SAMPLE_W-1:0] window_flat;
   iq_t obs_sample;
   iq_t [PASS_LAGS-1:0] ref_sample;
@@ -318,14 +317,6 @@ module ozk_obs_search
       mac_pipe_r <= '0;
     end else begin
       mac_pipe_r <= {mac_pipe_r[MAC_STAGES-2:0], mac_issue};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (state_r == ST_PRIME) begin
-      mac_first_r <= 1'b1;
-    end else if (mac_pipe_r[MAC_STAGES-1]) begin
-      mac_first_r <= 1'b0;
     end
   end
 
@@ -358,14 +349,20 @@ module ozk_obs_search
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (mac_pipe_r[MAC_STAGES-1]) begin
-      for (int t = 0; t < PASS_LAGS; t++) begin
-        for (int c = 0; c < 2; c++) begin
-          corr_r[t][c] <= (mac_first_r ? '0 : $signed(corr_r[t][c])) +
-              CORR_W'($signed(term_r[t][c]));
-        end
-      end
+  // The sums are cleared while the window is primed. Their high words settle
+  // one clock after the last term, which is before the scan reads them.
+  for (genvar t = 0; t < PASS_LAGS; t++) begin : g_lag
+    for (genvar c = 0; c < 2; c++) begin : g_part
+      ozk_obs_accumulator #(
+          .TERM_W(MULT_W + 1),
+          .SUM_W (CORR_W)
+      ) u_sum (
+          .i_clk  (i_clk),
+          .i_clear(state_r == ST_PRIME),
+          .i_valid(mac_pipe_r[MAC_STAGES-1]),
+          .i_term (term_r[t][c]),
+          .o_sum  (corr_r[t][c])
+      );
     end
   end
 
@@ -546,7 +543,7 @@ module ozk_obs_search
 
   a_fraction_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      divide_done && !divide_by_zero |-> quotient <= DIV_NUM_W'(1 << (ALIGN_FRAC_W - 1)));
+      divide_done && !divide_by_zero |-> quotient <= 1 << (ALIGN_FRAC_W - 1));
 `endif
 
 endmodule

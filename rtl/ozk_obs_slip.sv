@@ -132,7 +132,7 @@ module ozk_obs_slip
 
   // a word starts on a multiple of 8, so index - D lies in word index/8 - ceil(D/8)
   assign ref_word = i_rep_index[CAP_INDEX_W-1:WORD_LSB]
-      - (CAP_INDEX_W - WORD_LSB)'((delay_r + ALIGN_DELAY_W'(CAP_WORD_SAMPLES - 1)) >> WORD_LSB);
+      - ((delay_r + ALIGN_DELAY_W'(CAP_WORD_SAMPLES - 1)) >> WORD_LSB);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

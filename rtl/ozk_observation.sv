@@ -58,6 +58,10 @@ module ozk_observation
     output logic o_align_fail,
     output err_e o_align_err,
     output align_update_t o_align_update,
+    input mag_t i_amp_threshold,
+    output logic o_gain_extremes_valid,
+    output loop_gain_t o_jmin,
+    output loop_gain_t o_jmax,
 
     // conditioned read stream
     input logic i_cond_start,
@@ -201,8 +205,11 @@ module ozk_observation
 
   // delay search
   logic [3:0] last_log2_n_r;
+  logic [2:0] last_log2_l_r;
   logic [CHAIN_W-1:0] last_chain_r;
   logic [CHAIN_W-1:0] align_chain_r;
+  mag_t amp_threshold_r;
+  logic search_busy;
   cap_req_t search_req;
   cap_rsp_t search_rsp;
   logic search_done;
@@ -215,10 +222,12 @@ module ozk_observation
   always_ff @(posedge i_clk) begin
     if (i_cap_start && !o_cap_busy) begin
       last_log2_n_r <= i_cap_log2_n;
+      last_log2_l_r <= i_cap_log2_l;
       last_chain_r  <= i_cap_chain;
     end
     if (i_align_start && !o_align_busy) begin
-      align_chain_r <= last_chain_r;
+      align_chain_r   <= last_chain_r;
+      amp_threshold_r <= i_amp_threshold;
     end
   end
 
@@ -231,7 +240,7 @@ module ozk_observation
       .i_obs_bank     (o_obs_bank),
       .o_req          (search_req),
       .i_rsp          (search_rsp),
-      .o_busy         (o_align_busy),
+      .o_busy         (search_busy),
       .o_done         (search_done),
       .o_fail         (search_fail),
       .o_delay        (search_delay),
@@ -240,52 +249,120 @@ module ozk_observation
       .o_pattern      (search_pattern)
   );
 
-  // The gain and step are not estimated yet and are passed on from i_align.
+  // fractional refinement, gain and loop gain extremes on the conditioned read
+  logic refine_busy;
+  logic refine_done;
+  logic refine_fail;
+  logic refine_cond_start;
+  logic refine_cond_short;
+  logic [ALIGN_DELAY_W-1:0] refine_cond_delay;
+  logic [ALIGN_FRAC_W-1:0] refine_cond_frac;
+  logic [ALIGN_DELAY_W-1:0] refine_delay;
+  logic [ALIGN_FRAC_W-1:0] refine_frac;
+  logic signed [ALIGN_GAIN_W-1:0] refine_gain_i;
+  logic signed [ALIGN_GAIN_W-1:0] refine_gain_q;
+  logic refine_extremes_valid;
+  loop_gain_t refine_jmin;
+  loop_gain_t refine_jmax;
+  cond_stream_t cond_raw;
+  logic cond_busy_raw;
+
+  ozk_obs_refine u_refine (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_start         (search_done),
+      .i_delay         (search_delay),
+      .i_frac          (search_frac),
+      .i_amp_threshold (amp_threshold_r),
+      .o_cond_start    (refine_cond_start),
+      .o_cond_short    (refine_cond_short),
+      .o_cond_delay    (refine_cond_delay),
+      .o_cond_frac     (refine_cond_frac),
+      .i_cond          (cond_raw),
+      .i_cond_busy     (cond_busy_raw),
+      .o_busy          (refine_busy),
+      .o_done          (refine_done),
+      .o_fail          (refine_fail),
+      .o_delay         (refine_delay),
+      .o_frac          (refine_frac),
+      .o_gain_i        (refine_gain_i),
+      .o_gain_q        (refine_gain_q),
+      .o_extremes_valid(refine_extremes_valid),
+      .o_jmin          (refine_jmin),
+      .o_jmax          (refine_jmax)
+  );
+
+  assign o_align_busy = search_busy || refine_busy;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_align_done <= 1'b0;
       o_align_fail <= 1'b0;
       o_align_err <= ERR_NONE;
       o_align_update.valid <= 1'b0;
+      o_gain_extremes_valid <= 1'b0;
     end else begin
-      o_align_done <= search_done;
-      o_align_fail <= search_fail;
-      o_align_update.valid <= search_done || search_fail;
-      if (search_fail) begin
+      o_align_done <= refine_done;
+      o_align_fail <= search_fail || refine_fail;
+      o_align_update.valid <= refine_done || search_fail || refine_fail;
+      o_gain_extremes_valid <= refine_done && refine_extremes_valid;
+      if (search_fail || refine_fail) begin
         o_align_err <= ERR_OUT_OF_WINDOW;
-      end else if (search_done) begin
+      end else if (refine_done) begin
         o_align_err <= ERR_NONE;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (search_done || search_fail) begin
+    if (refine_done || search_fail || refine_fail) begin
       o_align_update.chain <= align_chain_r;
       o_align_update.value <= i_align;
-      o_align_update.value.known <= search_done;
-      if (search_done) begin
-        o_align_update.value.delay <= search_delay;
-        o_align_update.value.frac  <= search_frac;
+      o_align_update.value.known <= refine_done;
+      if (refine_done) begin
+        o_align_update.value.delay  <= refine_delay;
+        o_align_update.value.frac   <= refine_frac;
+        o_align_update.value.gain_i <= refine_gain_i;
+        o_align_update.value.gain_q <= refine_gain_q;
       end
+    end
+    if (refine_done) begin
+      o_jmin <= refine_jmin;
+      o_jmax <= refine_jmax;
     end
   end
 
   // lag pattern per chain for the slip check, flat until measured
-  logic [CHAINS-1:0] pattern_valid_r;
-  logic [CHAINS-1:0][SLIP_LAGS-1:0][SLIP_PATTERN_W-1:0] pattern_r;
+  // sized for every chain number, so a chain index never needs truncating
+  logic [MAX_CHAINS-1:0] pattern_valid_r;
+  logic [MAX_CHAINS-1:0][SLIP_LAGS-1:0][SLIP_PATTERN_W-1:0] pattern_r;
 
+  logic found_pattern_valid_r;
+  logic [ALIGN_DELAY_W-1:0] found_delay_r;
+  logic [SLIP_LAGS-1:0][SLIP_PATTERN_W-1:0] found_pattern_r;
+
+  always_ff @(posedge i_clk) begin
+    if (search_done) begin
+      found_pattern_valid_r <= search_pattern_valid;
+      found_delay_r <= search_delay;
+      found_pattern_r <= search_pattern;
+    end
+  end
+
+  // A refinement that moves D across a sample boundary leaves the pattern one
+  // lag off, so the chain falls back to the flat pattern.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pattern_valid_r <= '0;
-    end else if (search_done || search_fail) begin
-      pattern_valid_r[align_chain_r] <= search_done && search_pattern_valid;
+    end else if (refine_done || search_fail || refine_fail) begin
+      pattern_valid_r[align_chain_r] <= refine_done && found_pattern_valid_r
+          && found_delay_r == refine_delay;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (search_done) begin
-      pattern_r[align_chain_r] <= search_pattern;
+    if (refine_done) begin
+      pattern_r[align_chain_r] <= found_pattern_r;
     end
   end
 
@@ -295,9 +372,9 @@ module ozk_observation
 
   // the search takes the background search client while it runs
   always_comb begin
-    mem_req[CLIENT_SEARCH] = o_align_busy ? search_req : i_cap_search_req;
-    search_rsp = o_align_busy ? mem_rsp[CLIENT_SEARCH] : '0;
-    o_cap_search_rsp = o_align_busy ? '0 : mem_rsp[CLIENT_SEARCH];
+    mem_req[CLIENT_SEARCH] = search_busy ? search_req : i_cap_search_req;
+    search_rsp = search_busy ? mem_rsp[CLIENT_SEARCH] : '0;
+    o_cap_search_rsp = search_busy ? '0 : mem_rsp[CLIENT_SEARCH];
   end
 
   // the slip check borrows the REF conditioning slot, which is idle during a capture
@@ -309,19 +386,23 @@ module ozk_observation
     cond_ref_rsp = slip_owns_ref ? '0 : mem_rsp[CLIENT_COND_REF];
   end
 
-  // conditioned read stream
+  // conditioned read stream, lent to the refinement while it runs
+  localparam int GAIN_FRAC = 18;
+  localparam logic signed [ALIGN_GAIN_W-1:0] UNIT_GAIN = ALIGN_GAIN_W'(1 << GAIN_FRAC);
+
   ozk_obs_cond u_cond (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_cond_start      (i_cond_start),
+      .i_cond_start      (refine_busy ? refine_cond_start : i_cond_start),
       .i_cond_play_buffer(i_cond_play_buffer),
-      .i_cond_log2_n     (i_cond_log2_n),
-      .i_cond_mode       (i_cond_mode),
-      .i_cond_log2_l     (i_cond_log2_l),
-      .i_delay           (i_align.delay),
-      .i_frac            (i_align.frac),
-      .i_gain_i          (i_align.gain_i),
-      .i_gain_q          (i_align.gain_q),
+      .i_cond_log2_n     (refine_busy ? last_log2_n_r : i_cond_log2_n),
+      .i_cond_mode       (refine_busy ? CAP_MODE_AVERAGED : i_cond_mode),
+      .i_cond_log2_l     (refine_busy ? last_log2_l_r : i_cond_log2_l),
+      .i_cond_short      (refine_busy && refine_cond_short),
+      .i_delay           (refine_busy ? refine_cond_delay : i_align.delay),
+      .i_frac            (refine_busy ? refine_cond_frac : i_align.frac),
+      .i_gain_i          (refine_busy ? UNIT_GAIN : i_align.gain_i),
+      .i_gain_q          (refine_busy ? '0 : i_align.gain_q),
       .i_obs_bank        (o_obs_bank),
       .o_ref_req         (cond_ref_req),
       .i_ref_rsp         (cond_ref_rsp),
@@ -329,9 +410,20 @@ module ozk_observation
       .i_play_rsp        (mem_rsp[CLIENT_COND_PLAY]),
       .o_obs_req         (mem_req[CLIENT_COND_OBS]),
       .i_obs_rsp         (mem_rsp[CLIENT_COND_OBS]),
-      .o_cond            (o_cond),
-      .o_busy            (o_cond_busy)
+      .o_cond            (cond_raw),
+      .o_busy            (cond_busy_raw)
   );
+
+  always_comb begin
+    o_cond = cond_raw;
+    if (refine_busy) begin
+      o_cond.valid = 1'b0;
+      o_cond.first = 1'b0;
+      o_cond.last  = 1'b0;
+    end
+  end
+
+  assign o_cond_busy = cond_busy_raw && !refine_busy;
 
   // capture memory
   assign mem_req[CLIENT_PLAYBACK] = i_cap_play_req;
@@ -354,7 +446,13 @@ module ozk_observation
 
 `ifndef SYNTHESIS
   a_ref_slot_shared :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(slip_owns_ref && o_cond_busy));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(slip_owns_ref && cond_busy_raw));
+
+  a_stream_lent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) refine_busy |-> !i_cond_start);
+
+  a_no_capture_in_refinement :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) refine_busy |-> !i_cap_start);
 `endif
 
 endmodule

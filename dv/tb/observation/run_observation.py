@@ -920,8 +920,46 @@ def search_model(sums, ref, first, lags):
     return candidates[peak] + (a - c) / (2 * (a - 2 * b + c))
 
 
-def align_run(sim, workdir, rng, tau, first, lags, log2_l=0, noise_lsb=2.0):
-    log2_n = 10
+def farrow_taps(fraction):
+    """Taps of the Farrow filter for a Q0.16 fraction, by Horner's rule on 13 fraction bits,
+    rounded to Q2.13 as the filter specifies."""
+    sys.dont_write_bytecode = True
+    sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[3] / "scripts"))
+    import gen_farrow_table
+    table = gen_farrow_table.quantize(gen_farrow_table.design())
+    mu = fraction >> 3
+    taps = []
+    for row in table:
+        acc = int(row[-1])
+        for coeff in reversed(row[:-1]):
+            acc = ((acc * mu) >> 13) + int(coeff)
+        taps.append(((acc + 4) >> 3) / 8192)
+    return np.array(taps)
+
+
+def refine_model(sums, ref, l_reps, first_estimate):
+    """Parabola through the correlation at the first estimate and a quarter sample either side.
+
+    The capture is shifted by the Farrow filter with its quantized taps, and the correlation
+    covers the 1,024 samples of the search."""
+    n = len(ref)
+    y = (sums[:, 0] + 1j * sums[:, 1]) / l_reps / ORX_FULL
+    yd = ref / REF_FULL
+    m = np.arange(SEARCH_SAMPLES)
+    start = int(round(first_estimate * 65536))
+    power = []
+    for step in (-1, 0, 1):
+        position = start + step * 16384
+        delay, fraction = position >> 16, position & 0xFFFF
+        taps = farrow_taps(fraction)
+        shifted = sum(taps[k] * y[(m + delay + offset) % n] for k, offset in enumerate(FARROW_OFFSETS))
+        power.append(abs(np.sum(shifted * np.conj(yd[m]))) ** 2)
+    a, b, c = power
+    return start / 65536 + 0.25 * (c - a) / (2 * (2 * b - a - c))
+
+
+def align_run(sim, workdir, rng, tau, first, lags, log2_l=0, noise_lsb=2.0, log2_n=10, plant=None,
+              extra=None):
     n, l_reps = 1 << log2_n, 1 << log2_l
     settle = 8
     clocks = l_reps * (n // 2 + GAP_CLOCKS) + 200
@@ -929,30 +967,40 @@ def align_run(sim, workdir, rng, tau, first, lags, log2_l=0, noise_lsb=2.0):
     entries, ref = ref_preload(signal)
     stim = Stimulus(clocks)
     playback_stimulus(stim, n, start=3, index0=8)
-    orx_from_playback(stim, ref / REF_FULL, 0.7 * np.exp(1.3j), tau, rng, noise_lsb=noise_lsb)
+    target = ref / REF_FULL if plant is None else plant(ref / REF_FULL)
+    orx_from_playback(stim, target, 0.7 * np.exp(1.3j) if plant is None else 1.0, tau, rng,
+                      noise_lsb=noise_lsb)
     cap_at = 5
     _, sums, _, result = model_averaged(stim, cap_at, n, l_reps, settle, 0, 0, None)
     check(result is not None and result[0] == "done", "model capture")
-    expected = search_model(sums, ref, first, lags)
+    expected = search_model(sums[:SEARCH_SAMPLES] if n > SEARCH_SAMPLES else sums, ref, first, lags)
     stim.write(workdir / "stim.hex")
     write_preload(workdir / "preload.hex", entries)
-    run_sim(sim, workdir, "align", {
-        "log2_n": log2_n, "log2_l": log2_l, "mode": 1, "clocks": clocks, "cap_at": cap_at,
-        "settle": settle, "watchdog": 100000, "limit": 0, "blank": 0, "preload": len(entries),
-        "align_at": 3, "window_start": first, "window_lags": lags, "dump": 0})
+    args = {"log2_n": log2_n, "log2_l": log2_l, "mode": 1, "clocks": clocks, "cap_at": cap_at,
+            "settle": settle, "watchdog": 100000, "limit": 0, "blank": 0, "preload": len(entries),
+            "align_at": 3, "window_start": first, "window_lags": lags, "dump": 0}
+    args.update(extra or {})
+    run_sim(sim, workdir, "align", args)
     events = read_events(workdir)
     check(len(events["done"]) == 1, "capture before the search")
     check(len(events["align"]) == 1, "no alignment result")
-    clock, done, fail, err, chain, known, delay, frac = events["align"][0]
+    (clock, done, fail, err, chain, known, delay, frac, gain_i, gain_q, step, extremes, jmin, jmax,
+     search_delay, search_frac) = events["align"][0]
     check(chain == 1, f"alignment chain {chain}")
-    FIGURES["search clocks"] = max(FIGURES.get("search clocks", 0), clock - events["align_start"])
+    FIGURES["alignment clocks"] = max(FIGURES.get("alignment clocks", 0), clock - events["align_start"])
     check_grants(workdir)
     if expected is None:
         check(fail == 1 and done == 0 and err == ERR_OUT_OF_WINDOW and known == 0,
               f"expected out of window, got done {done} fail {fail} err {err} known {known}")
-        return None, None
+        return None
     check(done == 1 and fail == 0 and known == 1, f"expected a delay, got done {done} fail {fail} err {err}")
-    return delay + frac / 65536, expected
+    first_estimate = search_delay + search_frac / 65536
+    check(abs(first_estimate - expected) < 0.002,
+          f"first estimate {first_estimate:.4f} differs from the parabola model {expected:.4f}")
+    return {"estimate": delay + frac / 65536, "first": first_estimate,
+            "model": refine_model(sums, ref, l_reps, first_estimate), "sums": sums, "ref": ref,
+            "gain": signed(gain_i, 24) + 1j * signed(gain_q, 24), "step": step,
+            "extremes": extremes, "jmin": jmin, "jmax": jmax, "l_reps": l_reps}
 
 
 def test_search_edges(sim, workdir, rng):
@@ -963,14 +1011,16 @@ def test_search_edges(sim, workdir, rng):
                                ("lower guard", 19.0, False), ("upper guard", 44.0, False)):
         sub = workdir / label.replace(" ", "_")
         sub.mkdir(parents=True, exist_ok=True)
-        estimate, expected = align_run(sim, sub, rng, tau, first, lags)
+        outcome = align_run(sim, sub, rng, tau, first, lags)
         if inside:
-            check(expected is not None and abs(estimate - expected) < 0.002,
-                  f"{label}: estimate {estimate:.4f}, model {expected}")
-            check(abs(estimate - tau) < 0.05, f"{label}: estimate {estimate:.4f} for {tau}")
-            lines.append(f"{label} {estimate:.3f}")
+            check(outcome is not None, f"{label}: no estimate")
+            estimate = outcome["estimate"]
+            check(abs(estimate - outcome["model"]) < 0.001,
+                  f"{label}: estimate {estimate:.4f}, refinement model {outcome['model']:.4f}")
+            check(abs(estimate - tau) < 0.005, f"{label}: estimate {estimate:.4f} for {tau}")
+            lines.append(f"{label} {estimate:.4f}")
         else:
-            check(estimate is None and expected is None, f"{label}: estimate {estimate}")
+            check(outcome is None, f"{label}: estimate {outcome}")
             lines.append(f"{label} out of window")
     return f"search window {first}..{first + lags - 1}: " + ", ".join(lines)
 
@@ -978,19 +1028,80 @@ def test_search_edges(sim, workdir, rng):
 def test_fraction_sweep(sim, workdir, rng):
     """Fractional delay over [0, 1) in 0.05 steps against the 0.005-sample limit."""
     worst = 0.0
+    worst_first = 0.0
     worst_model = 0.0
+    bias = []
     for step in range(20):
         tau = 31 + 0.05 * step
         sub = workdir / f"f{step:02d}"
         sub.mkdir(parents=True, exist_ok=True)
-        estimate, expected = align_run(sim, sub, rng, tau, 24, 16, noise_lsb=0.5)
-        check(estimate is not None, f"no estimate at {tau}")
+        outcome = align_run(sim, sub, rng, tau, 24, 16, noise_lsb=0.5)
+        check(outcome is not None, f"no estimate at {tau}")
+        estimate = outcome["estimate"]
         worst = max(worst, abs(estimate - tau))
-        worst_model = max(worst_model, abs(estimate - expected))
+        worst_first = max(worst_first, abs(outcome["first"] - tau))
+        worst_model = max(worst_model, abs(estimate - outcome["model"]))
+        bias.append(estimate - tau)
     FIGURES["fraction error"] = f"{worst:.4f}"
-    check(worst_model < 0.002, f"estimate differs from the parabola model by {worst_model:.4f}")
+    FIGURES["mean fraction error"] = f"{np.mean(bias):+.5f}"
+    check(worst_model < 0.001, f"estimate differs from the refinement model by {worst_model:.4f}")
     check(worst <= 0.005, f"worst fractional delay error {worst:.4f} samples, limit 0.005")
-    return f"fraction sweep: worst error {worst:.4f} samples, parabola model agrees within {worst_model:.4f}"
+    return (f"fraction sweep: worst error {worst:.4f} samples (first parabola {worst_first:.4f}), mean"
+            f" {np.mean(bias):+.5f}, refinement model agrees within {worst_model:.4f}")
+
+
+GAIN_LIMIT = 0.002
+LOOP_GAIN_LIMIT = 0.01
+LOOP_GAIN_ONE = 4096
+
+
+def gain_case(sim, workdir, rng, threshold):
+    """Capture through a mild compression with a known complex gain."""
+    gain = 0.55 * np.exp(-2.2j)
+    tau = 23.37
+    step = 1234
+    threshold_lsb = int(round(threshold * REF_FULL))
+
+    def plant(x):
+        return gain * x * (1 - 0.12 * np.abs(x) ** 2)
+
+    outcome = align_run(sim, workdir, rng, tau, 16, 16, log2_l=2, noise_lsb=1.0, log2_n=12, plant=plant,
+                        extra={"amp_threshold": threshold_lsb, "step": step})
+    check(outcome is not None, "no alignment")
+    check(abs(outcome["estimate"] - tau) <= 0.005, f"delay {outcome['estimate']:.4f} for {tau}")
+    check(outcome["step"] == step, f"step {outcome['step']} not carried from the alignment input")
+    y = (outcome["sums"][:, 0] + 1j * outcome["sums"][:, 1]) / outcome["l_reps"] / ORX_FULL
+    aligned = delayed(y, -tau)
+    yd = outcome["ref"] / REF_FULL
+    g = np.sum(aligned * np.conj(yd)) / np.sum(np.abs(yd) ** 2)
+    c = 1 / g
+    got = outcome["gain"] / GAIN_ONE
+    error = abs(got - c) / abs(c)
+    FIGURES["gain error"] = f"{max(error, float(FIGURES.get('gain error', 0))):.5f}"
+    check(error <= GAIN_LIMIT, f"c = {got:.5f}, model {c:.5f}, relative error {error:.5f}")
+    used = np.abs(yd) >= threshold_lsb / REF_FULL
+    if not used.any():
+        check(outcome["extremes"] == 0, "gain extremes given without a sample above the threshold")
+        return f"gain: c = {got:.4f} (model {c:.4f}), no sample above the threshold, no extremes"
+    check(outcome["extremes"] == 1, "no gain extremes")
+    ratio = np.abs(aligned[used]) / np.abs(yd[used]) / abs(g)
+    jmin, jmax = ratio.min(), ratio.max()
+    got_min, got_max = outcome["jmin"] / LOOP_GAIN_ONE, outcome["jmax"] / LOOP_GAIN_ONE
+    error_min, error_max = abs(got_min / jmin - 1), abs(got_max / jmax - 1)
+    FIGURES["Jmin error"] = f"{error_min:.4f}"
+    FIGURES["Jmax error"] = f"{error_max:.4f}"
+    check(error_min <= LOOP_GAIN_LIMIT and error_max <= LOOP_GAIN_LIMIT,
+          f"Jmin {got_min:.4f} (model {jmin:.4f}), Jmax {got_max:.4f} (model {jmax:.4f})")
+    return (f"gain: c = {got:.4f} against {c:.4f} (error {error:.5f}), Jmin {got_min:.4f} against"
+            f" {jmin:.4f}, Jmax {got_max:.4f} against {jmax:.4f}, {used.sum()} samples above the threshold")
+
+
+def test_gain(sim, workdir, rng):
+    return gain_case(sim, workdir, rng, 0.05)
+
+
+def test_gain_no_extremes(sim, workdir, rng):
+    return gain_case(sim, workdir, rng, 1.5)
 
 
 def farrow_figure():
@@ -1032,6 +1143,8 @@ TESTS = {
 ALIGN_TESTS = {
     "search_edges": test_search_edges,
     "fraction_sweep": test_fraction_sweep,
+    "gain": test_gain,
+    "gain_no_extremes": test_gain_no_extremes,
 }
 
 

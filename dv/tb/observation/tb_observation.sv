@@ -83,68 +83,79 @@ module tb_observation;
   logic align_fail;
   err_e align_err;
   align_update_t align_update;
+  mag_t amp_threshold;
+  logic gain_extremes_valid;
+  loop_gain_t jmin;
+  loop_gain_t jmax;
+  int extremes_seen = 0;
+  int search_delay = -1;
+  int search_frac = -1;
 
   ozk_observation #(
       .CHAINS(CHAINS)
   ) dut (
-      .i_clk             (clk),
-      .i_rst_n           (rst_n),
-      .i_cap_cfg         (cap_cfg),
-      .i_align           (align),
-      .i_orx             (orx),
-      .i_tap             (tap),
-      .i_steer_req       (steer_req),
-      .i_steer_chain     (steer_chain),
-      .o_orx_sel         (orx_sel),
-      .o_steer_ready     (steer_ready),
-      .i_play_index      (play_index),
-      .i_play_valid      (play_valid),
-      .i_play_new        (play_new),
-      .i_cap_start       (cap_start),
-      .i_cap_abort       (cap_abort),
-      .i_cap_mode        (cap_mode),
-      .i_cap_log2_n      (cap_log2_n),
-      .i_cap_log2_l      (cap_log2_l),
-      .i_cap_chain       (cap_chain),
-      .i_cap_use_strobe  (cap_use_strobe),
-      .o_cap_busy        (cap_busy),
-      .o_cap_done        (cap_done),
-      .o_cap_fail        (cap_fail),
-      .o_cap_err         (cap_err),
-      .o_cap_reason      (cap_reason),
-      .o_reject_count    (reject_count),
-      .o_obs_bank        (obs_bank),
-      .o_rep             (rep),
-      .o_rep_index       (rep_index),
-      .o_rep_first       (rep_first),
-      .o_rep_last        (rep_last),
-      .o_rep_decide      (rep_decide),
-      .i_rep_reject      (rep_reject),
-      .i_align_start     (align_start),
-      .i_search_window   (search_window),
-      .o_align_busy      (align_busy),
-      .o_align_done      (align_done),
-      .o_align_fail      (align_fail),
-      .o_align_err       (align_err),
-      .o_align_update    (align_update),
-      .i_cond_start      (cond_start),
-      .i_cond_play_buffer(cond_play_buffer),
-      .i_cond_log2_n     (cond_log2_n),
-      .i_cond_mode       (cond_mode),
-      .i_cond_log2_l     (cond_log2_l),
-      .o_cond            (cond),
-      .o_cond_busy       (cond_busy),
-      .i_cap_play_req    (ext_req[CLIENT_PLAYBACK]),
-      .o_cap_play_rsp    (ext_rsp[CLIENT_PLAYBACK]),
-      .i_cap_pass_req    (ext_req[CLIENT_PASS_WR]),
-      .o_cap_pass_rsp    (ext_rsp[CLIENT_PASS_WR]),
-      .i_cap_apb_req     (ext_req[CLIENT_APB]),
-      .o_cap_apb_rsp     (ext_rsp[CLIENT_APB]),
-      .i_cap_search_req  (ext_req[CLIENT_SEARCH]),
-      .o_cap_search_rsp  (ext_rsp[CLIENT_SEARCH]),
-      .i_cap_corr_req    (ext_req[CLIENT_CORR]),
-      .o_cap_corr_rsp    (ext_rsp[CLIENT_CORR]),
-      .o_slot            (slot)
+      .i_clk                (clk),
+      .i_rst_n              (rst_n),
+      .i_cap_cfg            (cap_cfg),
+      .i_align              (align),
+      .i_orx                (orx),
+      .i_tap                (tap),
+      .i_steer_req          (steer_req),
+      .i_steer_chain        (steer_chain),
+      .o_orx_sel            (orx_sel),
+      .o_steer_ready        (steer_ready),
+      .i_play_index         (play_index),
+      .i_play_valid         (play_valid),
+      .i_play_new           (play_new),
+      .i_cap_start          (cap_start),
+      .i_cap_abort          (cap_abort),
+      .i_cap_mode           (cap_mode),
+      .i_cap_log2_n         (cap_log2_n),
+      .i_cap_log2_l         (cap_log2_l),
+      .i_cap_chain          (cap_chain),
+      .i_cap_use_strobe     (cap_use_strobe),
+      .o_cap_busy           (cap_busy),
+      .o_cap_done           (cap_done),
+      .o_cap_fail           (cap_fail),
+      .o_cap_err            (cap_err),
+      .o_cap_reason         (cap_reason),
+      .o_reject_count       (reject_count),
+      .o_obs_bank           (obs_bank),
+      .o_rep                (rep),
+      .o_rep_index          (rep_index),
+      .o_rep_first          (rep_first),
+      .o_rep_last           (rep_last),
+      .o_rep_decide         (rep_decide),
+      .i_rep_reject         (rep_reject),
+      .i_align_start        (align_start),
+      .i_search_window      (search_window),
+      .o_align_busy         (align_busy),
+      .o_align_done         (align_done),
+      .o_align_fail         (align_fail),
+      .o_align_err          (align_err),
+      .o_align_update       (align_update),
+      .i_amp_threshold      (amp_threshold),
+      .o_gain_extremes_valid(gain_extremes_valid),
+      .o_jmin               (jmin),
+      .o_jmax               (jmax),
+      .i_cond_start         (cond_start),
+      .i_cond_play_buffer   (cond_play_buffer),
+      .i_cond_log2_n        (cond_log2_n),
+      .i_cond_mode          (cond_mode),
+      .i_cond_log2_l        (cond_log2_l),
+      .o_cond               (cond),
+      .o_cond_busy          (cond_busy),
+      .i_cap_play_req       (ext_req[CLIENT_PLAYBACK]),
+      .o_cap_play_rsp       (ext_rsp[CLIENT_PLAYBACK]),
+      .i_cap_pass_req       (ext_req[CLIENT_PASS_WR]),
+      .o_cap_pass_rsp       (ext_rsp[CLIENT_PASS_WR]),
+      .i_cap_apb_req        (ext_req[CLIENT_APB]),
+      .o_cap_apb_rsp        (ext_rsp[CLIENT_APB]),
+      .i_cap_search_req     (ext_req[CLIENT_SEARCH]),
+      .o_cap_search_rsp     (ext_rsp[CLIENT_SEARCH]),
+      .i_cap_corr_req       (ext_req[CLIENT_CORR]),
+      .o_cap_corr_rsp       (ext_rsp[CLIENT_CORR]),
+      .o_slot               (slot)
   );
 
   // test settings
@@ -225,6 +236,21 @@ module tb_observation;
         $fwrite(cond_file, "%0d %0d %0d %0d %0d %h %h %h\n", cycle, cond.first, cond.last,
                 cond.use_sample, cond.index, cond.ref_pair, cond.play_pair, cond.obs_pair);
       end
+    end
+  end
+
+  // first estimate of the search, before the refinement
+  always @(posedge clk) begin
+    if (rst_n && dut.search_done) begin
+      search_delay <= int'(dut.search_delay);
+      search_frac  <= int'(dut.search_frac);
+    end
+    if (rst_n && gain_extremes_valid) begin
+      extremes_seen <= extremes_seen + 1;
+      if (!align_done) $fatal(1, "gain extremes valid without alignment done");
+    end
+    if (rst_n && dut.o_align_busy && cond.valid) begin
+      $fatal(1, "conditioned stream visible outside during the alignment");
     end
   end
 
@@ -354,6 +380,9 @@ module tb_observation;
     if ($value$plusargs("frac=%d", value)) align.frac = ALIGN_FRAC_W'(value);
     if ($value$plusargs("gain_i=%d", value)) align.gain_i = ALIGN_GAIN_W'(value);
     if ($value$plusargs("gain_q=%d", value)) align.gain_q = ALIGN_GAIN_W'(value);
+    if ($value$plusargs("step=%d", value)) align.step = STEP_W'(value);
+    amp_threshold = '0;
+    if ($value$plusargs("amp_threshold=%d", value)) amp_threshold = MAG_W'(value);
 
     cap_chain = 1;
     if ($value$plusargs("chain=%d", value)) cap_chain = CHAIN_W'(value);
@@ -444,11 +473,15 @@ module tb_observation;
       @(posedge clk);
       align_start <= 1'b0;
       do @(posedge clk); while (!align_update.valid);
-      $fwrite(event_file, "align %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle, align_done, align_fail,
-              align_err, align_update.chain, align_update.value.known, align_update.value.delay,
-              align_update.value.frac);
+      $fwrite(event_file, "align %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
+              cycle, align_done, align_fail, align_err, align_update.chain,
+              align_update.value.known, align_update.value.delay, align_update.value.frac,
+              align_update.value.gain_i, align_update.value.gain_q, align_update.value.step,
+              gain_extremes_valid, jmin, jmax, search_delay, search_frac);
       @(posedge clk);
       if (align_busy) $fatal(1, "alignment still busy after its result");
+      repeat (4) @(posedge clk);
+      if (extremes_seen > 1) $fatal(1, "gain extremes valid for more than one clock");
     end
 
     // conditioned read stream

@@ -1,0 +1,482 @@
+module ozk_obs_refine
+  import ozk_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic i_start,
+    input logic [ALIGN_DELAY_W-1:0] i_delay,
+    input logic [ALIGN_FRAC_W-1:0] i_frac,
+    input mag_t i_amp_threshold,
+
+    // conditioned read stream, borrowed while busy
+    output logic o_cond_start,
+    output logic o_cond_short,
+    output logic [ALIGN_DELAY_W-1:0] o_cond_delay,
+    output logic [ALIGN_FRAC_W-1:0] o_cond_frac,
+    // the refinement reads the observation and REF of the stream only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cond_stream_t i_cond,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic i_cond_busy,
+
+    output logic o_busy,
+    output logic o_done,
+    output logic o_fail,
+    output logic [ALIGN_DELAY_W-1:0] o_delay,
+    output logic [ALIGN_FRAC_W-1:0] o_frac,
+    output logic signed [ALIGN_GAIN_W-1:0] o_gain_i,
+    output logic signed [ALIGN_GAIN_W-1:0] o_gain_q,
+    output logic o_extremes_valid,
+    output loop_gain_t o_jmin,
+    output loop_gain_t o_jmax
+);
+
+  localparam int LANES = 2;
+  localparam int PROBES = 3;
+  localparam int VALUES = 2 * PROBES;
+  localparam int POS_W = ALIGN_DELAY_W + ALIGN_FRAC_W;
+  localparam int QUARTER = 1 << (ALIGN_FRAC_W - 2);
+  localparam int OPERAND_W = 16;
+  localparam int MULT_W = 2 * OPERAND_W;
+  localparam int LANE_W = MULT_W + 1;
+  localparam int TERM_W = MULT_W + 2;
+  localparam int SUM_W = 48;
+  localparam int SHIFT_W = $clog2(SUM_W);
+  localparam int SQUARE_W = MULT_W;
+  localparam int POWER_DROP = 4;
+  localparam int FIT_W = SQUARE_W - POWER_DROP;
+  localparam int DIV_DEN_W = FIT_W + 1;
+  localparam int DIV_SHIFT = ALIGN_FRAC_W - 3;
+  localparam int DIV_NUM_W = FIT_W + DIV_SHIFT;
+  localparam int DRAIN = 32;
+  localparam int DRAIN_W = $clog2(DRAIN + 1);
+  localparam int VALUE_W = $clog2(VALUES + 1);
+  localparam int I = 1;
+  localparam int Q = 0;
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_PROBE,
+    ST_PROBE_RUN,
+    ST_PROBE_DRAIN,
+    ST_NORMALIZE,
+    ST_SQUARE,
+    ST_FIT,
+    ST_DIVIDE,
+    ST_GAIN,
+    ST_GAIN_RUN,
+    ST_GAIN_DRAIN,
+    ST_SOLVE,
+    ST_END
+  } state_e;
+
+  state_e state_r;
+  logic [POS_W-1:0] coarse_r;
+  logic [POS_W-1:0] fine_r;
+  logic [1:0] probe_r;
+  logic [DRAIN_W-1:0] drain_r;
+  logic clear;
+  logic gain_pass;
+  logic solve_start;
+  logic solve_done;
+  logic solve_zero;
+  logic divide_start;
+  logic divide_done;
+  logic divide_by_zero;
+  logic [DIV_NUM_W-1:0] quotient;
+  logic [SHIFT_W-1:0] shift_r;
+  logic normalized;
+  logic [VALUE_W-1:0] square_r;
+  logic signed [SUM_W-1:0] corr_i;
+  logic signed [SUM_W-1:0] corr_q;
+  logic signed [SUM_W-1:0] energy;
+  logic signed [VALUES-1:0][SUM_W-1:0] work_r;
+  logic [PROBES-1:0][SQUARE_W-1:0] power_r;
+  logic signed [FIT_W:0] rise_r;
+  logic signed [FIT_W+1:0] curvature_r;
+  logic rise_negative_r;
+
+  // probe positions at a quarter sample either side of the first estimate
+  logic [POS_W-1:0] probe_position;
+  logic [POS_W-1:0] read_position_r;
+  logic position_ready_r;
+
+  assign probe_position = coarse_r + POS_W'(probe_r) * POS_W'(QUARTER) - POS_W'(QUARTER);
+
+  // the read position is registered, and a pass starts one clock after it settles
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      position_ready_r <= 1'b0;
+    end else begin
+      position_ready_r <= (state_r == ST_PROBE || state_r == ST_GAIN) && !o_cond_start;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    read_position_r <= state_r == ST_PROBE ? probe_position : fine_r;
+  end
+
+  assign o_cond_delay = read_position_r[POS_W-1-:ALIGN_DELAY_W];
+  assign o_cond_frac = read_position_r[ALIGN_FRAC_W-1:0];
+
+  assign o_cond_start = (state_r == ST_PROBE || state_r == ST_GAIN) && position_ready_r
+      && !i_cond_busy;
+  assign o_cond_short = state_r inside {ST_PROBE, ST_PROBE_RUN};
+  assign clear = o_cond_start;
+  assign gain_pass = state_r inside {ST_GAIN, ST_GAIN_RUN, ST_GAIN_DRAIN};
+  always_comb begin
+    normalized = shift_r == SHIFT_W'(SUM_W - 2);
+    for (int value = 0; value < VALUES; value++) begin
+      normalized |= work_r[value][SUM_W-1] != work_r[value][SUM_W-2];
+    end
+  end
+
+  assign divide_start = state_r == ST_FIT && curvature_r > 0;
+  assign solve_start  = state_r == ST_GAIN_DRAIN && drain_r == '0;
+
+  // control
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+      o_done  <= 1'b0;
+      o_fail  <= 1'b0;
+    end else begin
+      o_done <= 1'b0;
+      o_fail <= 1'b0;
+      case (state_r)
+        ST_IDLE: begin
+          if (i_start) begin
+            state_r <= ST_PROBE;
+          end
+        end
+
+        ST_PROBE: begin
+          if (o_cond_start) begin
+            state_r <= ST_PROBE_RUN;
+          end
+        end
+
+        ST_PROBE_RUN: begin
+          if (!i_cond_busy) begin
+            state_r <= ST_PROBE_DRAIN;
+          end
+        end
+
+        ST_PROBE_DRAIN: begin
+          if (drain_r == '0) begin
+            if (probe_r == 2'(PROBES - 1)) begin
+              state_r <= ST_NORMALIZE;
+            end else begin
+              state_r <= ST_PROBE;
+            end
+          end
+        end
+
+        ST_NORMALIZE: begin
+          if (normalized) begin
+            state_r <= ST_SQUARE;
+          end
+        end
+
+        ST_SQUARE: begin
+          if (square_r == VALUE_W'(VALUES + 1)) begin
+            state_r <= ST_FIT;
+          end
+        end
+
+        ST_FIT: begin
+          state_r <= curvature_r > 0 ? ST_DIVIDE : ST_GAIN;
+        end
+
+        ST_DIVIDE: begin
+          if (divide_done) begin
+            state_r <= ST_GAIN;
+          end
+        end
+
+        ST_GAIN: begin
+          if (o_cond_start) begin
+            state_r <= ST_GAIN_RUN;
+          end
+        end
+
+        ST_GAIN_RUN: begin
+          if (!i_cond_busy) begin
+            state_r <= ST_GAIN_DRAIN;
+          end
+        end
+
+        ST_GAIN_DRAIN: begin
+          if (drain_r == '0) begin
+            state_r <= ST_SOLVE;
+          end
+        end
+
+        ST_SOLVE: begin
+          if (solve_done) begin
+            state_r <= ST_END;
+            o_done  <= !solve_zero;
+            o_fail  <= solve_zero;
+          end
+        end
+
+        default: begin
+          state_r <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  assign o_busy = state_r != ST_IDLE;
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_IDLE && i_start) begin
+      coarse_r <= {i_delay, i_frac};
+      fine_r   <= {i_delay, i_frac};
+      probe_r  <= '0;
+    end else if (state_r == ST_PROBE_DRAIN && drain_r == '0) begin
+      probe_r <= probe_r + 2'd1;
+    end else if (state_r == ST_DIVIDE && divide_done && !divide_by_zero) begin
+      if (quotient > DIV_NUM_W'(QUARTER)) begin
+        fine_r <= rise_negative_r ? coarse_r - POS_W'(QUARTER) : coarse_r + POS_W'(QUARTER);
+      end else begin
+        fine_r <= rise_negative_r ? coarse_r - POS_W'(quotient) : coarse_r + POS_W'(quotient);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_PROBE_RUN || state_r == ST_GAIN_RUN) begin
+      drain_r <= DRAIN_W'(DRAIN);
+    end else if (drain_r != '0) begin
+      drain_r <= drain_r - DRAIN_W'(1);
+    end
+  end
+
+  // y conj(yd) and |yd|^2 of every used sample, on 16-bit operands
+  logic [1:0] use_r;
+  logic [1:0] use_2_r;
+  logic valid_3_r;
+  logic signed [OPERAND_W-1:0] y_i[LANES];
+  logic signed [OPERAND_W-1:0] y_q[LANES];
+  logic signed [OPERAND_W-1:0] r_i[LANES];
+  logic signed [OPERAND_W-1:0] r_q[LANES];
+  logic signed [MULT_W-1:0] product_r[LANES][6];
+  logic signed [LANE_W-1:0] lane_r[LANES][3];
+  logic signed [TERM_W-1:0] term_r[3];
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      y_i[lane] = OPERAND_W'(i_cond.obs_pair[lane].i >>> 2);
+      y_q[lane] = OPERAND_W'(i_cond.obs_pair[lane].q >>> 2);
+      r_i[lane] = OPERAND_W'(i_cond.ref_pair[lane].i >>> 1);
+      r_q[lane] = OPERAND_W'(i_cond.ref_pair[lane].q >>> 1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      use_r <= '0;
+      use_2_r <= '0;
+      valid_3_r <= 1'b0;
+    end else begin
+      use_r <= i_cond.valid ? i_cond.use_sample : '0;
+      use_2_r <= use_r;
+      valid_3_r <= use_2_r != '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      product_r[lane][0] <= y_i[lane] * r_i[lane];
+      product_r[lane][1] <= y_q[lane] * r_q[lane];
+      product_r[lane][2] <= y_q[lane] * r_i[lane];
+      product_r[lane][3] <= y_i[lane] * r_q[lane];
+      product_r[lane][4] <= r_i[lane] * r_i[lane];
+      product_r[lane][5] <= r_q[lane] * r_q[lane];
+      if (use_r[lane]) begin
+        lane_r[lane][0] <= LANE_W'(product_r[lane][0]) + LANE_W'(product_r[lane][1]);
+        lane_r[lane][1] <= LANE_W'(product_r[lane][2]) - LANE_W'(product_r[lane][3]);
+        lane_r[lane][2] <= LANE_W'(product_r[lane][4]) + LANE_W'(product_r[lane][5]);
+      end else begin
+        lane_r[lane] <= '{default: '0};
+      end
+    end
+    for (int part = 0; part < 3; part++) begin
+      term_r[part] <= TERM_W'(lane_r[0][part]) + TERM_W'(lane_r[1][part]);
+    end
+  end
+
+  ozk_obs_accumulator #(
+      .TERM_W(TERM_W),
+      .SUM_W (SUM_W)
+  ) u_corr_i (
+      .i_clk  (i_clk),
+      .i_clear(clear),
+      .i_valid(valid_3_r),
+      .i_term (term_r[0]),
+      .o_sum  (corr_i)
+  );
+
+  ozk_obs_accumulator #(
+      .TERM_W(TERM_W),
+      .SUM_W (SUM_W)
+  ) u_corr_q (
+      .i_clk  (i_clk),
+      .i_clear(clear),
+      .i_valid(valid_3_r),
+      .i_term (term_r[1]),
+      .o_sum  (corr_q)
+  );
+
+  ozk_obs_accumulator #(
+      .TERM_W(TERM_W),
+      .SUM_W (SUM_W)
+  ) u_energy (
+      .i_clk  (i_clk),
+      .i_clear(clear),
+      .i_valid(valid_3_r),
+      .i_term (term_r[2]),
+      .o_sum  (energy)
+  );
+
+  // probe sums, then one shift a clock until a sum fills its top bits
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_PROBE_DRAIN && drain_r == '0) begin
+      work_r[2*int'(probe_r)+I] <= corr_i;
+      work_r[2*int'(probe_r)+Q] <= corr_q;
+      shift_r <= '0;
+    end else if (state_r == ST_NORMALIZE && !normalized) begin
+      for (int value = 0; value < VALUES; value++) begin
+        work_r[value] <= work_r[value] <<< 1;
+      end
+      shift_r <= shift_r + SHIFT_W'(1);
+    end
+  end
+
+  // |c|^2 of each probe from 16-bit mantissas, one square a clock
+  logic signed [OPERAND_W-1:0] mantissa;
+  logic [SQUARE_W-1:0] square_value_r;
+  logic [1:0] square_probe_r;
+  logic square_valid_r;
+
+  always_comb begin
+    mantissa = '0;
+    for (int value = 0; value < VALUES; value++) begin
+      if (square_r == VALUE_W'(value)) begin
+        mantissa = work_r[value][SUM_W-1-:OPERAND_W];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r != ST_SQUARE) begin
+      square_r <= '0;
+      square_valid_r <= 1'b0;
+    end else begin
+      square_r <= square_r + VALUE_W'(1);
+      square_valid_r <= square_r < VALUE_W'(VALUES);
+      square_probe_r <= 2'(square_r >> 1);
+      square_value_r <= SQUARE_W'($signed(mantissa) * $signed(mantissa));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_NORMALIZE) begin
+      power_r <= '0;
+    end else if (square_valid_r) begin
+      power_r[square_probe_r] <= power_r[square_probe_r] + square_value_r;
+    end
+  end
+
+  // parabola through the probes, offset = (p+ - p-) / (8 (2 p0 - p- - p+)) samples
+  logic [PROBES-1:0][FIT_W-1:0] fit_power;
+  logic [FIT_W:0] rise_magnitude;
+
+  always_comb begin
+    for (int probe = 0; probe < PROBES; probe++) begin
+      fit_power[probe] = power_r[probe][SQUARE_W-1:POWER_DROP];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_SQUARE) begin
+      rise_r <= $signed({1'b0, fit_power[2]}) - $signed({1'b0, fit_power[0]});
+      curvature_r <= $signed(
+          {2'b0, fit_power[1]}
+      ) + $signed(
+          {2'b0, fit_power[1]}
+      ) - $signed(
+          {2'b0, fit_power[0]}
+      ) - $signed(
+          {2'b0, fit_power[2]}
+      );
+    end
+    if (divide_start) begin
+      rise_negative_r <= rise_r < 0;
+    end
+  end
+
+  assign rise_magnitude = $unsigned(rise_r < 0 ? -rise_r : rise_r);
+
+  // The fit rounds down, so the remainder is not used, and the divider is
+  // started only from the fit state.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [DIV_DEN_W-1:0] remainder;
+  logic divide_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ozk_seq_div #(
+      .NUM_W(DIV_NUM_W),
+      .DEN_W(DIV_DEN_W)
+  ) u_div (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (divide_start),
+      .i_dividend   (DIV_NUM_W'(rise_magnitude) << DIV_SHIFT),
+      .i_divisor    (DIV_DEN_W'(curvature_r)),
+      .o_busy       (divide_busy),
+      .o_done       (divide_done),
+      .o_quotient   (quotient),
+      .o_remainder  (remainder),
+      .o_div_by_zero(divide_by_zero)
+  );
+
+  assign o_delay = fine_r[POS_W-1-:ALIGN_DELAY_W];
+  assign o_frac  = fine_r[ALIGN_FRAC_W-1:0];
+
+  // gain, inverse and loop gain extremes on the aligned read
+  ozk_obs_gain_est u_gain_est (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_clear         (state_r == ST_GAIN && o_cond_start),
+      .i_enable        (gain_pass),
+      .i_valid         (i_cond.valid),
+      .i_use_sample    (i_cond.use_sample),
+      .i_obs_pair      (i_cond.obs_pair),
+      .i_ref_pair      (i_cond.ref_pair),
+      .i_threshold     (i_amp_threshold),
+      .i_solve         (solve_start),
+      .i_corr_i        (corr_i),
+      .i_corr_q        (corr_q),
+      .i_energy        (energy),
+      .o_done          (solve_done),
+      .o_zero          (solve_zero),
+      .o_gain_i        (o_gain_i),
+      .o_gain_q        (o_gain_q),
+      .o_extremes_valid(o_extremes_valid),
+      .o_jmin          (o_jmin),
+      .o_jmax          (o_jmax)
+  );
+
+`ifndef SYNTHESIS
+  a_start_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ST_IDLE);
+
+  a_curvature_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      divide_start |-> (FIT_W + 3)'(curvature_r) < (FIT_W + 3)'(1 << DIV_DEN_W));
+`endif
+
+endmodule
