@@ -160,6 +160,7 @@ module ozk_ilc_gain
       .SIDE_W(RECIP_SIDE_W)
   ) u_recip (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_mant (mant_r),
       .i_side ({norm_i_r, norm_q_r, odd_r, half_zeros_r, low_d_r, error_4_r, play_4_r, side_4_r}),
       .o_recip(recip),

@@ -138,6 +138,7 @@ module ozk_obs_gain_est
         .SIDE_W($bits(side_t))
     ) u_recip (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_mant (yd_mant_r),
         .i_side (side_r),
         .o_recip(recip),

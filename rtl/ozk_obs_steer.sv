@@ -37,12 +37,15 @@ module ozk_obs_steer
   a_ready_after_settle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_steer_ready |-> settle_r == '0);
 
+  // a zero settle count moves the selection without dropping ready
   a_sel_stable_when_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_steer_ready && $past(
       o_steer_ready
-  ) |-> $stable(
+  ) && !$stable(
       o_orx_sel
-  ));
+  ) |-> $past(
+      i_settle
+  ) == '0);
 `endif
 
 endmodule

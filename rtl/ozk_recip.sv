@@ -4,6 +4,7 @@ module ozk_recip #(
     localparam int RECIP_W = 17
 ) (
     input logic i_clk,
+    input logic i_rst_n,
 
     input logic [MANT_W-1:0] i_mant,
     input logic [SIDE_W-1:0] i_side,
@@ -78,14 +79,17 @@ module ozk_recip #(
   assign o_side = side_r[LATENCY-1];
 
 `ifndef SYNTHESIS
+  // the pipeline is not reset, so the check follows only mantissas that entered after reset
   logic [LATENCY-1:0] mant_ok_r;
 
   always_ff @(posedge i_clk) begin
-    mant_ok_r <= {mant_ok_r[LATENCY-2:0], i_mant[MANT_W-1]};
+    if (!i_rst_n) mant_ok_r <= '0;
+    else mant_ok_r <= {mant_ok_r[LATENCY-2:0], i_mant[MANT_W-1]};
   end
 
   property p_recip_in_range;
-    @(posedge i_clk) mant_ok_r[LATENCY-1] |-> o_recip >= RECIP_W'(1 << (RECIP_W - 2)) && o_recip <= RECIP_W'(1 << (RECIP_W - 1));
+    @(posedge i_clk) disable iff (!i_rst_n)
+    mant_ok_r[LATENCY-1] |-> o_recip >= RECIP_W'(1 << (RECIP_W - 2)) && o_recip <= RECIP_W'(1 << (RECIP_W - 1));
   endproperty
   a_recip_in_range :
   assert property (p_recip_in_range);
