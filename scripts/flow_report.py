@@ -43,7 +43,7 @@ def cell_count(path):
     text = open(path).read()
     if "=== design hierarchy ===" in text:
         text = text.split("=== design hierarchy ===", 1)[1]
-    counts = re.findall(r"^\s+(\d+)\s+[\d.]+\s+cells$", text, flags=re.M)
+    counts = re.findall(r"^\s+(\d+)\s+[\d.E+]+\s+(?:cells|\S+)$", text, flags=re.M)
     if not counts:
         fail(f"no cell count in {path}")
     return int(counts[0])
