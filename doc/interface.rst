@@ -131,8 +131,8 @@ Peak limiter
 ~~~~~~~~~~~~
 
 The limit ``LIM`` is the chain's ``PEAK_LIMIT`` register, a magnitude with the
-LSB of a sample. ``LIM`` is sampled as the pair enters the limiter and travels
-with it. Per sample:
+LSB of a sample. ``LIM`` is the register value in the clock 20 clocks after the pair was
+presented at ``i_tx_pair``, and it travels with the pair. Per sample:
 
 #. ``P = y_I^2 + y_Q^2``.
 #. If ``P <= LIM^2`` the sample passes unchanged.
@@ -143,10 +143,10 @@ with it. Per sample:
 #. ``s = (LIM * R << e) >> 16``, at most 65535.
 #. ``z = trunc(y * s / 65536)`` per component.
 
-The guard stage follows. It uses ``LIMg``, the value the register holds when
-the pair reaches the guard. If ``z_I^2 + z_Q^2 > LIMg^2`` both components are
+The guard stage follows. It uses ``LIMg``, the register value in the clock 25
+clocks after the pair was presented at ``i_tx_pair``. If ``z_I^2 + z_Q^2 > LIMg^2`` both components are
 clamped to ``[-Q, Q]`` with ``Q = (LIMg * 46340) >> 16``, and the chain's
-guard counter is incremented once for the pair. With the limit steady the
+guard counter is incremented once for the pair if the pair is valid. With the limit steady the
 guard never fires, because ``s`` is rounded down throughout. A limit lowered
 in mid-traffic makes it fire for the pairs already past the limiter input.
 
@@ -168,7 +168,9 @@ A change of selection is armed by the bank manager. The frame strobe is
 in playback. The tag changes on the first frame strobe that enters the input
 stage after the clock on which the arm was raised. That pair is the first
 with the new selection. An arm raised on the same clock as a strobe
-therefore takes effect at the following strobe.
+therefore takes effect at the following strobe. An arm raised while a change
+is pending replaces the pending selection, and its timeout counts from the
+new arm.
 
 If no strobe arrives within ``STROBE_TIMEOUT`` clocks of the arm, the change
 is applied to the next pair, valid or not, and the chain's timeout counter
