@@ -57,13 +57,13 @@ module ozk_lut_branch
                                   : even_r[i_rd_bank][i_rd_node[NODE_W-1:1]];
 
   // tap select and node address
-  function automatic address_t node_address(mag_t mag);
+  function automatic address_t node_address(mag_t magnitude);
     logic [INDEX_W-1:0] index;
     logic [LUT_FRAC_W-1:0] fraction;
     logic [NODE_W-1:0] node;
     address_t address;
-    index    = mag[MAG_W-1:LUT_FRAC_W];
-    fraction = mag[LUT_FRAC_W-1:0];
+    index    = magnitude[MAG_W-1:LUT_FRAC_W];
+    fraction = magnitude[LUT_FRAC_W-1:0];
     if (index >= INDEX_W'(LAST_NODE)) begin
       node     = NODE_W'(LAST_NODE);
       fraction = '0;
