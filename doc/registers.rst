@@ -767,7 +767,11 @@ The alignment registers hold the loop alignment that the observation unit
 measured for the chain, and software can preload them. Writing them while a
 job owns the chain is refused with ``ERR_OWNED_STORE``. ``KNOWN`` is cleared
 at reset only, and the observation unit sets or clears it with every
-measurement.
+measurement. The delay is counted in samples from the actuator input stage,
+one clock after the chain input port, to the ORx port. A pair presented on
+``i_tx_pair`` (or played back) in clock t whose observation arrives on
+``i_orx_pair`` in clock t + T therefore has ``DELAY = 2(T - 1)``. The same
+value serves averaged and live captures.
 
 The datapath configuration is ``CH_BRANCH_CFG`` and ``CH_COEFF_MAP``. A write
 to either is accepted only while the chain's live selection is bypass, no job
@@ -831,7 +835,8 @@ later job. A write replaces the addressed component with bits 15 to 0 of
 ``PWDATA``. Because the capture memory has no write mask, the register block
 reads the word, replaces the component and writes the word back. Every
 completed REF write is reported to the sequencer, which marks REF as loaded
-through APB.
+through APB. REF is locked against window writes while a job runs and while
+it holds a REF_CAPTURE load that no job has used yet.
 
 Wait states
 -----------
@@ -883,7 +888,7 @@ shadow LUT or theta while the shadow window is closed   ERR_REFUSED_WRITE
 theta into the bank that is not the shadow bank         ERR_REFUSED_WRITE
 ``CH_CTRL.DISCARD`` while a job owns the chain          ERR_OWNED_STORE
 capture window into PLAY or OBS                         ERR_REFUSED_WRITE
-capture window into REF while a job uses REF            ERR_OWNED_STORE
+capture window into REF while REF is locked             ERR_OWNED_STORE
 ======================================================  ===================
 
 When more than one rule applies, the first in the table decides the code.
@@ -921,7 +926,7 @@ peak limit write in mid-traffic               Takes effect at the limiter input 
                                               clock after the access. Pairs already past the limiter are
                                               clipped by the guard stage and counted in
                                               ``CH_GUARD_COUNT``.
-REF write while a job uses REF                Refused with ``ERR_OWNED_STORE``.
+REF write while REF is locked                 Refused with ``ERR_OWNED_STORE``.
 APB theta access and job theta access on one  The APB access is served first and the job access is granted
 clock                                         on the next clock.
 alignment write and measurement on one clock  Cannot happen, because alignment writes are refused while a

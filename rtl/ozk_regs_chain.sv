@@ -121,8 +121,12 @@ module ozk_regs_chain
     if (is_align_gain_i) old_word = 32'(unsigned'(align_r.gain_i));
     if (is_align_gain_q) old_word = 32'(unsigned'(align_r.gain_q));
     if (is_align_step) old_word = 32'(align_r.step);
-    if (is_branch) begin
-      old_word = {20'd0, branch_cfg_r[branch_index].lag, 4'd0, branch_cfg_r[branch_index].delay};
+    // The branch registers are selected by a loop instead of an index, because
+    // the indexed form with one branch never finishes optimizing in Verilator 5.052.
+    for (int k = 0; k < BRANCHES; k++) begin
+      if (is_branch && int'(branch_index) == k) begin
+        old_word = {20'd0, branch_cfg_r[k].lag, 4'd0, branch_cfg_r[k].delay};
+      end
     end
     if (is_map) old_word = coeff_map_r[4*map_index+:4];
   end
@@ -216,9 +220,11 @@ module ozk_regs_chain
         nmse_r[{i_nmse_candidate, 1'b1}] <= i_nmse_reference;
       end
 
-      if (i_write && is_branch) begin
-        branch_cfg_r[branch_index].delay <= new_word[TAP_W-1:0];
-        branch_cfg_r[branch_index].lag   <= new_word[CFG_LAG_LSB+:TAP_W];
+      for (int k = 0; k < BRANCHES; k++) begin
+        if (i_write && is_branch && int'(branch_index) == k) begin
+          branch_cfg_r[k].delay <= new_word[TAP_W-1:0];
+          branch_cfg_r[k].lag   <= new_word[CFG_LAG_LSB+:TAP_W];
+        end
       end
       if (i_write && is_map) coeff_map_r[4*map_index+:4] <= new_word;
     end

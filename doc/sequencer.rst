@@ -1,0 +1,391 @@
+Sequencer
+=========
+
+The sequencer (``ozk_seq``) runs the adaptation jobs of the block. It takes
+one command at a time from the register block, latches the job parameters,
+drives the observation unit, the ILC engine, the correlator, the solver, the
+LUT generator and the bank manager through the steps of the job, and reports
+the outcome in ``JOB_STATUS``, ``JOB_CLOCKS``, the error log and the
+interrupt. It also holds the owner tag of REF and starts the automatic
+tracking and monitoring visits.
+
+==================  ==========================================================
+Module              Function
+==================  ==========================================================
+``ozk_seq``         command intake, start checks, main job sequence, unwind,
+                    REF owner tag, parameters, status and log
+``ozk_seq_ilc``     init pass and the K iterations of an identification
+``ozk_seq_trial``   trial swap, verification capture, decision, commit or
+                    rollback
+``ozk_seq_fit``     correlator passes, solve and LUT build, theta port of the
+                    solver and the LUT generator (Macro build only)
+``ozk_seq_decide``  FP32 comparison ``a * b * m <= c * d``
+``ozk_seq_timer``   interval timer and choice of the chain to visit
+==================  ==========================================================
+
+Jobs
+----
+
+A job works on one chain. The command is passed by the register block on the
+clock after the ``JOB_CMD`` write, and ``JOB_CLOCKS`` counts from that clock
+to the clock before the done or error interrupt is raised.
+
+===========  ====  ======================================================  ======================
+Job          Code  Steps                                                   Refused at start with
+===========  ====  ======================================================  ======================
+REF_CAPTURE  1     chain input into REF, REF tagged with the chain          none
+IDENTIFY     2     REF, ILC iterations, fit, baseline, trial, decision      see below
+TRACK        3     live capture, tracking pass, fit from the live theta,    see below
+                   trial in traffic, live verification, decision
+MONITOR      4     live capture and NMSE pass, alarm check                  ERR_NO_ALIGNMENT
+VERIFY       5     REF, baseline of the live set, trial of the APB load,    see below
+                   decision
+ABORT        7     stops the running job at its next safe point             never
+===========  ====  ======================================================  ======================
+
+The parameters of the register block (``ILC_*``, ``CAP_*``, ``SOLVER_*``,
+``TRACK_MU``, ``MARGIN``, ``NMSE_ALARM``) and the alignment of the chain are
+latched on the clock the job starts, so a write during a job takes effect at
+the next job. Outside a job the units see the registers themselves, which
+matters for the settle count of a steer to ``CAP_CTRL.ORX_SELECT``. The
+datapath configuration of the chain cannot change while the job owns it,
+because the register block refuses such writes.
+
+The checks below run at the start of a job in this order. The first four take
+one clock and the bank request of the last one takes two. A refused job ends
+with the job error interrupt and one log entry.
+
+=============================================  ====================  ======================  =============
+Condition                                      Jobs                  Code                    Logged phase
+=============================================  ====================  ======================  =============
+Small-cell build                               IDENTIFY, TRACK       ``ERR_REFUSED_WRITE``   PHASE_FIT
+alignment of the chain not known               all but REF_CAPTURE   ``ERR_NO_ALIGNMENT``    PHASE_ALIGN
+``USE_REF`` with no REF loaded for the chain   IDENTIFY, VERIFY      ``ERR_NO_REF``          PHASE_REF
+bypass live, or live theta-valid flag clear    TRACK                 ``ERR_NO_COMMITTED``    PHASE_IDLE
+shadow bank claim refused                      IDENTIFY              ``ERR_OWNED_STORE``     PHASE_REF
+shadow bank claim refused                      TRACK                 ``ERR_OWNED_STORE``     PHASE_CAPTURE
+no APB load in the shadow bank to adopt        VERIFY                ``ERR_OWNED_STORE``     PHASE_REF
+=============================================  ====================  ======================  =============
+
+Identification
+--------------
+
+IDENTIFY of chain c runs the steps below. The phase in ``JOB_STATUS`` follows
+the step, and ``ITERATION`` shows k.
+
+#. The shadow bank is claimed for the job (``BANK_OP_CLAIM``) and the ORx is
+   steered to c. Unless ``USE_REF`` names a REF loaded for c, yd is captured
+   from the chain input into REF in reference mode, from the next valid pair
+   (PHASE_REF).
+#. The init pass writes u1 into PLAY0 and the ten Gram passes of the
+   correlator are started beside it on the background slot of REF
+   (PHASE_INIT).
+#. The playback starts on PLAY0, c is switched to playback and
+   ``i_job_bypass`` asks the bank manager for bypass. The first capture
+   waits until the actuator is in bypass, the receiver has settled and the
+   playback has started its signal (PHASE_SETTLE).
+#. For k = 1 to K an averaged capture of L repetitions is taken (PHASE_CAPTURE)
+   and the update pass writes u(k+1) into the other PLAY buffer
+   (PHASE_UPDATE). The next capture starts only once the playback has moved
+   to that buffer. Divergence reruns are made by the ILC engine itself.
+#. The playback is restarted on REF and the bypass request is dropped, so yd
+   goes through the live set, or through bypass while nothing is committed.
+   The H^H u* pass, the solve and the LUT build into the shadow bank start at
+   the same time (PHASE_FIT, PHASE_SOLVE, PHASE_LUT). u* is the buffer the
+   last update pass wrote.
+#. The baseline capture and its NMSE pass run while the fit works
+   (PHASE_BASELINE). Their norms go to ``CH_NMSE_LIVE_*``.
+#. When the fit is done the bank is marked built (``BANK_OP_BUILT``) and the
+   trial is requested. The candidate is flipped in at the next repetition
+   start of the playback (PHASE_TRIAL).
+#. The verification capture and its NMSE pass are taken (PHASE_VERIFY). Their
+   norms go to ``CH_NMSE_CAND_*``.
+#. The candidate is committed when
+   ``err_cand * ref_live * M <= err_live * ref_cand`` and rolled back
+   otherwise (PHASE_DECIDE). A rollback ends the job with ``ERR_NOT_BETTER``,
+   which the bank manager logs.
+#. The chain returns to traffic and the shadow bank is released
+   (PHASE_RESTORE).
+
+A capture counts its settle time from the later of the playback's signal
+change and the actuator's acknowledge of a flip of the chain being played.
+The top module passes both events to the observation unit as one signal.
+The baseline therefore never scores pairs of the bypass used for the
+iterations, and the verification never scores pairs of the live set.
+
+The source of the chain goes back to traffic only after the last flip has
+been acknowledged, because until then the playback supplies the frame
+strobes. Both the flip back from bypass and a rollback complete within one
+repetition of the playback, or within ``STROBE_TIMEOUT`` if the playback has
+stopped.
+
+Other jobs
+----------
+
+VERIFY adopts the APB load in the shadow bank (``BANK_OP_ADOPT``), captures
+REF unless ``USE_REF`` names a loaded REF, and then runs steps 5 to 10 above
+without a fit and without bypass.
+
+REF_CAPTURE runs step 1 without a claim and tags REF with the chain.
+
+TRACK claims the shadow bank and takes a live capture of x and the ORx
+through the live set. The tracking pass writes gamma times the error into
+PLAY0 and its norms are the live NMSE. The correlator then runs the Gram and
+H^H r passes on the live x in REF, the solver forms theta_live + mu *
+delta_theta from the live bank's theta, and the LUT generator builds the
+shadow bank. The trial flips at a slot strobe in traffic, the verification is
+a second live capture with its NMSE pass, and commit or rollback follow as in
+IDENTIFY. The live set and the candidate are scored on different traffic, so
+``MARGIN`` must cover the NMSE spread between segments.
+
+MONITOR takes a live capture through the live set, writes the NMSE norms of
+the chain and raises ``IRQ_STATUS.NMSE_ALARM`` when
+``err > ref * NMSE_ALARM``.
+
+Decision
+--------
+
+The comparison is made in FP32 by ``ozk_seq_decide`` with one multiplier.
+``MARGIN`` (unsigned Q4.12) is converted to FP32 at the job start. The two
+products ``err_cand * ref_live * M`` and ``err_live * ref_cand`` are each
+rounded to nearest even, so a candidate within one or two units in the last
+place of the boundary can fall either way. Equality commits.
+
+REF owner tag
+-------------
+
+REF carries a tag with a valid flag, the chain it was captured from (or any
+chain for an APB load) and a pending flag for a load that its job has not
+used yet.
+
+=============================================  ===================================
+Event                                          Tag after it
+=============================================  ===================================
+REF_CAPTURE done                               valid for the chain, pending
+own yd capture of IDENTIFY or VERIFY done      valid for the chain
+APB write into REF                             valid for any chain, pending
+live capture or reference capture starts       not valid
+job with ``USE_REF`` ends                      pending cleared
+=============================================  ===================================
+
+APB writes into REF are refused with ``ERR_OWNED_STORE`` while a job runs and
+while REF holds a pending REF_CAPTURE load. An automatic visit is skipped
+while REF holds any pending load, so a timer job never overwrites it. A
+command may overwrite it, because software asked for that.
+
+Automatic visits
+----------------
+
+With ``AUTO_CTRL.TRACK`` or ``AUTO_CTRL.MONITOR`` set, the timer counts
+``TIMER_INTERVAL`` clocks and then offers the next chain of
+``AUTO_CTRL.CHAINS`` after the one visited last. The visit runs TRACK when
+tracking is enabled and the chain can be tracked (alignment known, a live bank
+with its theta-valid flag set, no APB load in the shadow bank), otherwise
+MONITOR when monitoring is enabled and the alignment is known. A visit that
+finds the sequencer busy, a pending REF load or neither job possible is
+skipped, and the timer starts its next interval. A command written on the
+clock a visit starts replaces the visit, and an ABORT written on that clock
+cancels it without an interrupt.
+
+Abort and errors
+----------------
+
+An ABORT command, a failed capture, a failed pass, a failed solve or a refused
+bank request ends the job through the same unwind.
+
+#. The failure is logged once with its code, the chain and the phase in which
+   it happened (``ERR_ABORTED`` for ABORT).
+#. The iteration and trial sequences stop, a running capture is aborted and
+   the correlator run is aborted. A running pass, solve or LUT build is
+   allowed to finish, which takes at most about 9,000 clocks for a pass with
+   a divergence rerun at N = 8,192 and 35,000 clocks for the solve and build.
+#. ``BANK_OP_ABORT`` withdraws a trial that has not flipped or rolls back one
+   that has.
+#. The bypass request is dropped, and the job waits until the trial is idle
+   and the actuator shows the live selection again. The playback keeps
+   running until then, so the flip finds a frame strobe.
+#. The playback stops, the chain returns to traffic, the ORx goes back to
+   ``CAP_CTRL.ORX_SELECT``, the shadow bank is released, and the job ends
+   with the error interrupt and the code in ``JOB_STATUS.RESULT``.
+
+ABORT is taken in every state except the one-clock waits for a bank manager
+answer and the unwind itself, so a job reaches idle within the bound above
+plus ``STROBE_TIMEOUT``. An ABORT with no job running has no effect. A
+command other than ABORT that reaches the sequencer while a job runs is
+logged with ``ERR_BUSY`` and dropped. The register block normally refuses it
+first.
+
+A DPD enable or disable written while the job owns the chain is held by the
+bank manager and applied after the job, as described there.
+
+Integration
+-----------
+
+``ozk_dpd`` connects the units as follows where the connection is not a plain
+port-to-port wire.
+
+* The ORx select of the register block (the job's chain while a job observes,
+  ``CAP_CTRL.ORX_SELECT`` otherwise) is requested from the observation unit
+  whenever it differs from ``o_orx_sel``, and once at every job start so the
+  receiver settles after reset. ``o_orx_sel`` comes from the observation
+  unit.
+* In the Small-cell build the 10-bit ORx samples are placed in the upper bits
+  of the 14-bit samples.
+* ``o_dac_valid`` and ``o_dac_pair`` are gated with ``i_rst_n``, because the
+  actuator output register clears only one clock into reset.
+* The playback index, valid and signal change are registered once before the
+  observation unit, which places them at the actuator input stage where the
+  chain taps are taken. One ``CH_ALIGN_DELAY`` therefore serves averaged and
+  live captures, as the register description defines it.
+* The theta requests of the solver and the LUT generator share the job theta
+  port of the bank manager. Solver reads name the live bank, solver writes
+  and generator reads the shadow bank. A solver write is held while the
+  shadow window is closed.
+* The correlator scales column j by ``2^p_j``, p being the column's power in
+  the coefficient map. This keeps the high-order columns of a signal with
+  peaks below about 0.7 of full scale in range without saturating.
+* ``CH_LUT_SAT_COUNT`` receives one count per saturated LUT entry of a build.
+* The gain extremes of the observation unit go to the ILC engine and the
+  alignment updates to the register block, but the sequencer does not start
+  the alignment estimate yet. ``CH_ALIGN_*`` must therefore be written by
+  software, and ``ILC_CTRL.AUTO_STEP`` has no gain extremes to work from.
+
+Ports
+-----
+
+``CHAINS`` sets the number of chains, and ``HAS_FIT`` is set in the Macro
+build only.
+
+===================  ===  ========================  ================================================
+Port                 Dir  Type                      Description
+===================  ===  ========================  ================================================
+i_clk, i_rst_n       in   logic                     clock, synchronous reset (active low)
+i_job_cmd            in   job_cmd_t                 command from ``JOB_CMD``, one clock
+i_ilc_cfg            in   ilc_cfg_t                 ILC parameters of the registers
+i_cap_cfg            in   cap_cfg_t                 capture parameters of the registers
+i_solver_cfg         in   solver_cfg_t              solver parameters of the registers
+i_align              in   align_t [CHAINS]          alignment of every chain
+i_margin             in   [15:0]                    ``MARGIN``, unsigned Q4.12
+i_nmse_alarm         in   fp32_t                    ``NMSE_ALARM``
+i_timer_interval     in   [31:0]                    ``TIMER_INTERVAL``
+i_auto_track         in   logic                     ``AUTO_CTRL.TRACK``
+i_auto_monitor       in   logic                     ``AUTO_CTRL.MONITOR``
+i_auto_chains        in   [CHAINS-1:0]              ``AUTO_CTRL.CHAINS``
+i_strobe_timeout     in   [31:0]                    ``STROBE_TIMEOUT``, for the unwind bound check
+o_ilc_cfg            out  ilc_cfg_t                 ILC parameters latched at the job start
+o_cap_cfg            out  cap_cfg_t                 capture parameters latched at the job start
+o_solver_cfg         out  solver_cfg_t              solver parameters latched at the job start
+o_align              out  align_t                   alignment of the job's chain, latched
+o_job_status         out  job_status_t              ``JOB_STATUS`` and ``JOB_CLOCKS``
+o_log                out  log_entry_t               log entry, one clock
+o_job_done           out  logic                     job ended without error, one clock
+o_job_error          out  logic                     job ended with an error, one clock
+o_nmse_alarm         out  logic                     monitored NMSE above the alarm, one clock
+o_nmse               out  nmse_update_t             norms for ``CH_NMSE_*``, one clock
+o_orx_steer          out  orx_steer_t               chain the running job observes
+o_ref_locked         out  logic                     APB writes into REF are refused
+i_ref_written        in   logic                     an APB write into REF completed
+i_bank_status        in   bank_status_t [CHAINS]    bank manager status
+i_act_sel            in   sel_e [CHAINS]            actuator selection of the input stage
+o_job_busy           out  logic                     a job owns ``o_job_chain``
+o_job_chain          out  [CHAIN_W-1:0]             chain of the job and of its bank requests
+o_job_bypass         out  logic                     bypass requested for the job's chain
+o_bank_op            out  bank_op_e                 bank manager request, one clock
+i_bank_op_done       in   logic                     answer, the clock after the request
+i_bank_op_ok         in   logic                     request accepted
+o_src_play           out  [CHAINS-1:0]              actuator source is the playback
+o_steer_req          out  logic                     steer request at the job start
+i_steer_ready        in   logic                     receiver settled
+o_cap_start          out  logic                     capture start, one clock
+o_cap_abort          out  logic                     capture abort
+o_cap_mode           out  cap_mode_e                capture mode
+o_cap_log2_n         out  [3:0]                     log2 N
+o_cap_log2_l         out  [2:0]                     log2 L, zero for reference and live captures
+i_cap_busy           in   logic                     capture in progress
+i_cap_done           in   logic                     capture done, one clock
+i_cap_fail           in   logic                     capture failed, one clock
+i_cap_err            in   err_e                     capture failure code
+o_play_start         out  logic                     playback start, one clock
+o_play_source        out  cap_mem_e                 REF or PLAY0
+o_play_stop          out  logic                     playback stop, one clock
+i_play_new           in   logic                     playback started a signal or buffer
+i_play_buffer        in   cap_mem_e                 memory the playback reads
+o_pass_start         out  logic                     pass start, one clock
+o_pass_kind          out  ilc_pass_e                init, update, nmse or track
+o_pass_iteration     out  [ILC_ITER_W-1:0]          iteration k
+o_pass_src           out  cap_mem_e                 PLAY buffer holding u(k)
+o_pass_dst           out  cap_mem_e                 PLAY buffer written
+o_pass_mode          out  cap_mode_e                averaged or live
+o_pass_log2_l        out  [2:0]                     log2 L of the capture read
+i_pass_busy          in   logic                     pass running
+i_pass_done          in   logic                     pass done, one clock
+i_pass_fail          in   logic                     pass failed, one clock
+i_pass_err           in   err_e                     pass failure code
+i_err_norm           in   fp32_t                    error norm of the last pass
+i_ref_norm           in   fp32_t                    reference norm of the last pass
+o_gram_start         out  logic                     start the Gram passes, one clock
+o_fit_start          out  logic                     start the right-hand side pass, solve and build
+o_fit_mode           out  solve_mode_e              identify or track
+o_fit_rhs_mem        out  cap_mem_e                 PLAY buffer of the right-hand side
+o_fit_abort          out  logic                     stop the fit
+i_fit_busy           in   logic                     a fit unit is running
+i_fit_writing        in   logic                     the solve or build may write the shadow bank
+i_fit_done           in   logic                     shadow bank built, one clock
+i_fit_fail           in   logic                     solve failed, one clock
+i_fit_err            in   err_e                     solve failure code
+i_fit_phase          in   phase_e                   phase of the fit, held with a failure
+===================  ===  ========================  ================================================
+
+Assertions
+----------
+
+``ozk_seq`` and its leaves check these properties in simulation:
+
+* a job starts only from idle, so one job runs at a time,
+* every job that leaves the busy state raises done or error, and only then,
+* an unwind reaches idle within 65,536 clocks plus ``CAP_WATCHDOG`` plus
+  ``STROBE_TIMEOUT``,
+* a commit is requested only after a verification capture of a running trial,
+* a trial is requested only while the shadow window is open and neither the
+  solver nor the LUT generator is running,
+* one bank request is outstanding at a time and each is answered,
+* a capture or pass is started by one sequence at a time,
+* the playback stops only when the chain shows its live selection again.
+
+Verification
+------------
+
+``make test-seq_unit`` runs the Macro datapath with two chains against a
+plant in the testbench: the DAC output of the observed chain, compressed as
+``y = x (1 - 0.2 |x|^2)``, delayed by 5 clocks and quantized to the ORx port.
+Traffic is a sum of eight tones inside the band of the Farrow filter at about
+-12 dBFS. The coefficient map uses powers 0 to 2 of branch 0. The test runs
+REF_CAPTURE, IDENTIFY with ``USE_REF`` (N = 1,024, K = 2, L = 1), MONITOR,
+TRACK, VERIFY of the shadow bank reloaded through the LUT window (with
+``MARGIN`` lowered to 0x0200) and an ABORT 2,500 clocks into a second
+IDENTIFY. It checks the result codes, the interrupts, the log, the bank
+states and owners, and the return to traffic. ``make test-seq_small`` checks
+that the Small-cell build refuses IDENTIFY and still runs REF_CAPTURE and
+MONITOR.
+
+=========================================  ======================  =========
+Run                                        Result                  Clocks
+=========================================  ======================  =========
+IDENTIFY, N = 1,024, K = 2, L = 1          committed               28,416
+NMSE of bypass and candidate               -32.6 dB, -65.9 dB
+MONITOR through the committed set          -69.0 dB                1,188
+TRACK                                      committed, -71.2 dB     30,248
+VERIFY of the reloaded IDENTIFY set        committed, -68.9 dB     3,486
+ABORT during IDENTIFY                      ERR_ABORTED             2,681
+IDENTIFY, N = 8,192, K = 8, L = 16         committed               714,358
+Small-cell IDENTIFY                        ERR_REFUSED_WRITE
+Small-cell MONITOR in bypass               -32.0 dB
+=========================================  ======================  =========
+
+The run at N = 8,192 captures its own yd and is started by hand with
+``+ITERATIONS=8 +LOG2_L=4 +LOG2_N=13 +OWN_REF`` on the same testbench. Its
+IDENTIFY takes 714,358 clocks against the limit of 800,000, and 710,259 when
+REF was loaded by a REF_CAPTURE before it. The solve takes about 21,000
+clocks of the 35,000-clock budget for the solve and the build. In the small
+run it sets the length of the job, and in the full run it is hidden under
+the baseline capture.

@@ -1,0 +1,38 @@
+# sequencer smoke tests at the top level with a compressing plant of the testbench's own:
+# REF_CAPTURE, IDENTIFY, MONITOR, TRACK, VERIFY and ABORT on the Macro build, refused IDENTIFY
+# on Small-cell
+
+SEQ_UNIT_DIR := $(BUILD)/seq_unit
+SEQ_SMALL_DIR := $(BUILD)/seq_small
+SEQ_UNIT_SEED := 5
+
+# small C++ functions so the compile spreads over every core
+SEQ_UNIT_SPLIT := --output-split 4000 --output-split-cfuncs 400
+
+TESTS += seq_unit seq_small
+
+$(SEQ_UNIT_DIR)/obj/Vozk_tb_seq: $(RTL_MACRO_F) $(wildcard rtl/*.sv) dv/tb/seq/ozk_tb_seq.sv
+	@mkdir -p $(SEQ_UNIT_DIR)
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(RTL_MACRO_F) dv/tb/seq/ozk_tb_seq.sv $(SEQ_UNIT_SPLIT) \
+	  --top-module ozk_tb_seq -Mdir $(SEQ_UNIT_DIR)/obj -o Vozk_tb_seq > $(SEQ_UNIT_DIR)/build.log 2>&1 \
+	  || { tail -40 $(SEQ_UNIT_DIR)/build.log; exit 1; }
+
+$(SEQ_SMALL_DIR)/obj/Vozk_tb_seq: $(RTL_SMALL_F) $(wildcard rtl/*.sv) dv/tb/seq/ozk_tb_seq.sv
+	@mkdir -p $(SEQ_SMALL_DIR)
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(RTL_SMALL_F) -GSMALL=1 dv/tb/seq/ozk_tb_seq.sv $(SEQ_UNIT_SPLIT) \
+	  --top-module ozk_tb_seq -Mdir $(SEQ_SMALL_DIR)/obj -o Vozk_tb_seq > $(SEQ_SMALL_DIR)/build.log 2>&1 \
+	  || { tail -40 $(SEQ_SMALL_DIR)/build.log; exit 1; }
+
+# $(1) folder; passes only on the testbench's own PASS line
+define seq_run
+	@cd $(1) && set -o pipefail && \
+	  timeout 300 ./obj/Vozk_tb_seq +verilator+seed+$(SEQ_UNIT_SEED) 2>&1 | tee sim.log
+	@grep -q '^PASS seq_smoke:' $(1)/sim.log
+endef
+
+.PHONY: test-seq_unit test-seq_small
+test-seq_unit: $(SEQ_UNIT_DIR)/obj/Vozk_tb_seq
+	$(call seq_run,$(SEQ_UNIT_DIR))
+
+test-seq_small: $(SEQ_SMALL_DIR)/obj/Vozk_tb_seq
+	$(call seq_run,$(SEQ_SMALL_DIR))

@@ -1,0 +1,539 @@
+module ozk_tb_seq
+  import ozk_pkg::*;
+#(
+    parameter bit SMALL = 1'b0
+);
+
+  localparam int CHAINS = 2;
+  localparam int BRANCHES = SMALL ? SMALL_BRANCHES : MACRO_BRANCHES;
+  localparam int ORX_WIDTH = SMALL ? SMALL_ORX_WIDTH : MACRO_ORX_WIDTH;
+  localparam int CHAIN = 0;
+
+  // plant: DAC output of the observed chain, compressed, delayed and quantized
+  // The loop delay counts from the actuator input stage, one clock after the
+  // port, to the ORx port, one clock after the plant's delay line.
+  localparam int PLANT_CLOCKS = 5;
+  localparam int LOOP_DELAY = 2 * (ACT_LATENCY + PLANT_CLOCKS);
+  localparam real COMPRESSION = 0.2;
+  localparam real ORX_SCALE = real'(1 << (ORX_WIDTH - 1));
+
+  // traffic: tones inside the Farrow band, about -12 dBFS
+  localparam int TONES = 8;
+  localparam real TONE_AMPLITUDE = 0.085;
+  localparam int SLOT_PAIRS = 2048;
+
+  // job parameters of the smoke run
+  localparam int ITERATIONS = 2;
+  localparam int LOG2_L = 0;
+  localparam int LOG2_N = 10;
+
+  // The ILC engine takes its gains in Q3.13 and c is Q6.18, so both read 1.0.
+  localparam int GAMMA_ONE = 8192;
+  localparam int GAIN_ONE = 1 << 18;
+
+  // VERIFY commits a reloaded set within 9 dB of the live one
+  localparam logic [31:0] VERIFY_MARGIN = 32'h0200;
+  localparam logic [31:0] DEFAULT_MARGIN = 32'h1425;
+
+  // run settings, overridden by plusargs
+  int loop_delay;
+  real compression;
+  int iterations;
+  int log2_l;
+  int log2_n;
+
+  longint unsigned max_clocks;
+  longint unsigned cycle;
+
+  logic clk;
+  logic rst_n;
+
+  logic [CHAINS-1:0] tx_valid;
+  logic [CHAINS-1:0] tx_slot;
+  pair_t [CHAINS-1:0] tx_pair;
+  logic [CHAINS-1:0] dac_valid;
+  pair_t [CHAINS-1:0] dac_pair;
+  logic orx_valid;
+  logic [4*ORX_WIDTH-1:0] orx_pair;
+  logic [1:0] orx_over;
+  logic [1:0] orx_sel;
+
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [15:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+
+  ozk_dpd #(
+      .CHAINS   (CHAINS),
+      .BRANCHES (BRANCHES),
+      .ORX_WIDTH(ORX_WIDTH)
+  ) u_dut (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_tx_valid (tx_valid),
+      .i_tx_slot  (tx_slot),
+      .i_tx_pair  (tx_pair),
+      .o_dac_valid(dac_valid),
+      .o_dac_pair (dac_pair),
+      .i_orx_valid(orx_valid),
+      .i_orx_pair (orx_pair),
+      .i_orx_over (orx_over),
+      .o_orx_sel  (orx_sel),
+      .i_psel     (psel),
+      .i_penable  (penable),
+      .i_pwrite   (pwrite),
+      .i_paddr    (paddr),
+      .i_pwdata   (pwdata),
+      .i_pstrb    (pstrb),
+      .i_pprot    (3'b000),
+      .o_prdata   (prdata),
+      .o_pready   (pready),
+      .o_pslverr  (pslverr),
+      .o_irq      (irq)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // watchdog
+  initial begin
+    if (!$value$plusargs("MAX_CLOCKS=%d", max_clocks)) max_clocks = 400000;
+    if (!$value$plusargs("LOOP_DELAY=%d", loop_delay)) loop_delay = LOOP_DELAY;
+    if (!$value$plusargs("COMPRESSION=%f", compression)) compression = COMPRESSION;
+    if (!$value$plusargs("ITERATIONS=%d", iterations)) iterations = ITERATIONS;
+    if (!$value$plusargs("LOG2_L=%d", log2_l)) log2_l = LOG2_L;
+    if (!$value$plusargs("LOG2_N=%d", log2_n)) log2_n = LOG2_N;
+    cycle = 0;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > max_clocks) begin
+      $display("FAIL seq_smoke: watchdog after %0d clocks", cycle);
+      $finish;
+    end
+  end
+
+  // traffic
+  real tone_freq[TONES];
+  real tone_phase[TONES];
+  longint unsigned sample_index;
+
+  function automatic logic signed [15:0] to_sample(real value);
+    real scaled;
+    scaled = value * 32768.0;
+    if (scaled > 32767.0) scaled = 32767.0;
+    if (scaled < -32768.0) scaled = -32768.0;
+    return 16'(int'($rtoi(scaled >= 0.0 ? scaled + 0.5 : scaled - 0.5)));
+  endfunction
+
+  function automatic iq_t traffic_sample(longint unsigned n, int chain);
+    real re;
+    real im;
+    real angle;
+    iq_t sample;
+    re = 0.0;
+    im = 0.0;
+    for (int k = 0; k < TONES; k++) begin
+      angle = 2.0 * 3.14159265358979 * tone_freq[k] * real'(n) + tone_phase[k] + real'(chain);
+      re += TONE_AMPLITUDE * $cos(angle);
+      im += TONE_AMPLITUDE * $sin(angle);
+    end
+    sample.i = to_sample(re);
+    sample.q = to_sample(im);
+    return sample;
+  endfunction
+
+  initial begin
+    for (int k = 0; k < TONES; k++) begin
+      tone_freq[k]  = (real'($urandom_range(0, 2000)) - 1000.0) / 1000.0 * 0.14;
+      tone_phase[k] = real'($urandom_range(0, 6283)) / 1000.0;
+    end
+    sample_index = 0;
+  end
+
+  always @(posedge clk) begin
+    for (int c = 0; c < CHAINS; c++) begin
+      tx_valid[c] <= rst_n;
+      tx_slot[c] <= rst_n && (sample_index / 2) % 64'(SLOT_PAIRS) == 0;
+      tx_pair[c][0] <= traffic_sample(sample_index, c);
+      tx_pair[c][1] <= traffic_sample(sample_index + 1, c);
+    end
+    sample_index <= sample_index + 2;
+  end
+
+  // plant
+  pair_t history[PLANT_CLOCKS];
+  logic history_valid[PLANT_CLOCKS];
+
+  function automatic logic signed [ORX_WIDTH-1:0] to_orx(real value);
+    real scaled;
+    scaled = value * ORX_SCALE;
+    if (scaled > ORX_SCALE - 1.0) scaled = ORX_SCALE - 1.0;
+    if (scaled < -ORX_SCALE) scaled = -ORX_SCALE;
+    return ORX_WIDTH'(int'($rtoi(scaled >= 0.0 ? scaled + 0.5 : scaled - 0.5)));
+  endfunction
+
+  always @(posedge clk) begin
+    pair_t observed;
+    observed = '0;
+    for (int c = 0; c < CHAINS; c++) begin
+      if (int'(orx_sel) == c) observed = dac_pair[c];
+    end
+    history[0] <= observed;
+    history_valid[0] <= rst_n;
+    for (int d = 1; d < PLANT_CLOCKS; d++) begin
+      history[d] <= history[d-1];
+      history_valid[d] <= history_valid[d-1];
+    end
+    orx_valid <= history_valid[PLANT_CLOCKS-1];
+    orx_over  <= '0;
+    for (int lane = 0; lane < 2; lane++) begin
+      real re;
+      real im;
+      real power;
+      re = real'(history[PLANT_CLOCKS-1][lane].i) / 32768.0;
+      im = real'(history[PLANT_CLOCKS-1][lane].q) / 32768.0;
+      power = re * re + im * im;
+      orx_pair[(2*lane+1)*ORX_WIDTH+:ORX_WIDTH] <= to_orx(re * (1.0 - compression * power));
+      orx_pair[2*lane*ORX_WIDTH+:ORX_WIDTH] <= to_orx(im * (1.0 - compression * power));
+    end
+  end
+
+  // APB
+  task automatic apb(input logic write, input logic [15:0] addr, input logic [31:0] wdata,
+                     output logic [31:0] rdata, output logic error);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = wdata;
+    pstrb = write ? 4'hF : 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    @(posedge clk);
+    while (!pready) @(posedge clk);
+    rdata = prdata;
+    error = pslverr;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  int failures;
+
+  task automatic write_reg(input logic [15:0] addr, input logic [31:0] value);
+    logic [31:0] rdata;
+    logic error;
+    apb(1'b1, addr, value, rdata, error);
+    if (error) begin
+      $display("seq_smoke: write of 0x%08h to 0x%04h refused", value, addr);
+      failures++;
+    end
+  endtask
+
+  task automatic read_reg(input logic [15:0] addr, output logic [31:0] value);
+    logic error;
+    apb(1'b0, addr, '0, value, error);
+    if (error) begin
+      $display("seq_smoke: read of 0x%04h refused", addr);
+      failures++;
+    end
+  endtask
+
+  function automatic logic [15:0] lut_addr(int chain, int branch, int node);
+    return WIN_LUT_BASE + 16'(chain * 'h1000 + branch * 'h100 + node * 4);
+  endfunction
+
+  function automatic logic [15:0] chain_reg(int chain, logic [7:0] offset);
+    return REG_CHAIN_BASE + REG_CHAIN_STRIDE * 16'(chain) + 16'(offset);
+  endfunction
+
+  // run one job and return its status word and clock count
+  task automatic wait_job(output logic [31:0] status, output logic [31:0] clocks);
+    logic [31:0] irq_status;
+    do begin
+      repeat (64) @(posedge clk);
+      read_reg(REG_JOB_STATUS, status);
+    end while (status[0]);
+    read_reg(REG_JOB_CLOCKS, clocks);
+    read_reg(REG_IRQ_STATUS, irq_status);
+    write_reg(REG_IRQ_STATUS, irq_status);
+    if (irq_status[IRQ_JOB_DONE] == (status[20:16] != 5'd0) ||
+        irq_status[IRQ_JOB_ERROR] == (status[20:16] == 5'd0)) begin
+      $display("seq_smoke: interrupt status 0x%0h does not match result %0d", irq_status,
+               status[20:16]);
+      failures++;
+    end
+    if (irq_status[IRQ_NMSE_ALARM]) begin
+      $display("seq_smoke: unexpected NMSE alarm");
+      failures++;
+    end
+  endtask
+
+  task automatic run_job(input job_e job, input logic use_ref, output logic [31:0] status,
+                         output logic [31:0] clocks);
+    write_reg(REG_JOB_CMD, 32'(job) | (32'(CHAIN) << 4) | (32'(use_ref) << 8));
+    wait_job(status, clocks);
+  endtask
+
+  // every log entry must be the one expected, ERR_NONE expects none
+  task automatic check_log(input err_e expected, input string job);
+    logic [31:0] value;
+    int count;
+    read_reg(REG_LOG_STATUS, value);
+    count = int'(value[4:0]);
+    if (expected != ERR_NONE && count != 1) begin
+      $display("seq_smoke: %s left %0d log entries, expected one", job, count);
+      failures++;
+    end
+    for (int entry = 0; entry < count; entry++) begin
+      read_reg(REG_LOG_DATA, value);
+      if (err_e'(value[4:0]) != expected || int'(value[9:8]) != CHAIN) begin
+        $display("seq_smoke: %s logged code %0d chain %0d phase %0d", job, value[4:0], value[9:8],
+                 value[15:12]);
+        failures++;
+      end
+    end
+  endtask
+
+  // chain back in traffic with a committed bank live
+  task automatic check_live(input string job, output logic [1:0] live);
+    logic [31:0] value;
+    read_reg(chain_reg(CHAIN, CH_STATUS), value);
+    live = value[1:0];
+    if (value[1:0] == 2'(SEL_BYPASS) || value[13:12] != 2'(TRIAL_IDLE) || value[21]) begin
+      $display("seq_smoke: %s left chain status 0x%08h", job, value);
+      failures++;
+    end
+    if (value[value[1:0]==2'(SEL_BANK1)?7 : 5-:2] != 2'(BANK_COMMITTED)) begin
+      $display("seq_smoke: %s left the live bank uncommitted, status 0x%08h", job, value);
+      failures++;
+    end
+    if (u_dut.src_play != '0) begin
+      $display("seq_smoke: %s left a chain on playback", job);
+      failures++;
+    end
+  endtask
+
+  task automatic read_nmse(input logic candidate, output real nmse_db);
+    logic [31:0] error_norm;
+    logic [31:0] reference_norm;
+    logic [ 7:0] offset;
+    offset = candidate ? CH_NMSE_CAND_ERR : CH_NMSE_LIVE_ERR;
+    read_reg(chain_reg(CHAIN, offset), error_norm);
+    read_reg(chain_reg(CHAIN, offset + 8'h4), reference_norm);
+    nmse_db = 10.0 * $log10(fp32_value(error_norm) / fp32_value(reference_norm));
+  endtask
+
+  function automatic real fp32_value(logic [31:0] word);
+    real mantissa;
+    int  exponent;
+    if (word[30:23] == 8'd0) return 0.0;
+    mantissa = 1.0 + real'(word[22:0]) / 8388608.0;
+    exponent = int'(word[30:23]) - 127;
+    return (word[31] ? -mantissa : mantissa) * (2.0 ** exponent);
+  endfunction
+
+  string summary;
+
+  // REF_CAPTURE, IDENTIFY, MONITOR, TRACK and an ABORT on the Macro datapath
+  task automatic macro_sequence();
+    logic [31:0] status;
+    logic [31:0] clocks;
+    logic [31:0] identify_clocks;
+    logic [1:0] live;
+    logic [1:0] live_before;
+    real live_db;
+    real cand_db;
+    real monitor_db;
+    real track_db;
+    real verify_db;
+    logic [31:0] value;
+    logic shadow;
+    logic [31:0] nodes[LUT_NODES];
+
+    // reference, then identification on it
+    run_job(JOB_REF_CAPTURE, 1'b0, status, clocks);
+    $display("seq_smoke: REF_CAPTURE result %0d in %0d clocks", status[20:16], clocks);
+    if (status[20:16] != 5'd0) failures++;
+    check_log(ERR_NONE, "REF_CAPTURE");
+
+    run_job(JOB_IDENTIFY, !$test$plusargs("OWN_REF"), status, clocks);
+    identify_clocks = clocks;
+    $display("seq_smoke: IDENTIFY result %0d in %0d clocks", status[20:16], clocks);
+    if (status[20:16] != 5'd0) failures++;
+    check_log(ERR_NONE, "IDENTIFY");
+    check_live("IDENTIFY", live);
+    read_nmse(1'b0, live_db);
+    read_nmse(1'b1, cand_db);
+    if (!(cand_db < live_db - 1.0)) begin
+      $display("seq_smoke: candidate NMSE %.1f dB not 1 dB below %.1f dB", cand_db, live_db);
+      failures++;
+    end
+
+    // live capture through the committed set
+    run_job(JOB_MONITOR, 1'b0, status, clocks);
+    read_nmse(1'b0, monitor_db);
+    $display("seq_smoke: MONITOR result %0d in %0d clocks, NMSE %.1f dB", status[20:16], clocks,
+             monitor_db);
+    if (status[20:16] != 5'd0 || !(monitor_db < cand_db + 6.0)) failures++;
+    check_log(ERR_NONE, "MONITOR");
+
+    // tracking commits or rolls back, and either way the chain stays live
+    live_before = live;
+    run_job(JOB_TRACK, 1'b0, status, clocks);
+    read_nmse(1'b1, track_db);
+    $display("seq_smoke: TRACK result %0d in %0d clocks, candidate NMSE %.1f dB", status[20:16],
+             clocks, track_db);
+    if (status[20:16] == 5'(ERR_NOT_BETTER)) begin
+      check_log(ERR_NOT_BETTER, "TRACK");
+      check_live("TRACK", live);
+      if (live != live_before) begin
+        $display("seq_smoke: TRACK rollback changed the live bank");
+        failures++;
+      end
+    end else begin
+      if (status[20:16] != 5'd0) failures++;
+      check_log(ERR_NONE, "TRACK");
+      check_live("TRACK", live);
+    end
+
+    // the shadow bank reloaded through APB, verified against the live set
+    read_reg(chain_reg(CHAIN, CH_STATUS), value);
+    shadow = value[14];
+    for (int node = 0; node < LUT_NODES; node++) begin
+      read_reg(lut_addr(CHAIN, 0, node), nodes[node]);
+    end
+    for (int node = 0; node < LUT_NODES; node++) begin
+      write_reg(lut_addr(CHAIN, 0, node), nodes[node]);
+    end
+    read_reg(chain_reg(CHAIN, CH_STATUS), value);
+    if (value[shadow?7 : 5-:2] != 2'(BANK_LOADED) || value[shadow?11 : 9-:2] != 2'(OWNER_APB)) begin
+      $display("seq_smoke: APB load left chain status 0x%08h", value);
+      failures++;
+    end
+    write_reg(REG_MARGIN, VERIFY_MARGIN);
+    run_job(JOB_VERIFY, 1'b0, status, clocks);
+    write_reg(REG_MARGIN, DEFAULT_MARGIN);
+    read_nmse(1'b1, verify_db);
+    $display("seq_smoke: VERIFY result %0d in %0d clocks, candidate NMSE %.1f dB", status[20:16],
+             clocks, verify_db);
+    if (status[20:16] != 5'd0) failures++;
+    check_log(ERR_NONE, "VERIFY");
+    check_live("VERIFY", live);
+    if (live != (shadow ? SEL_BANK1 : SEL_BANK0)) begin
+      $display("seq_smoke: VERIFY did not make the loaded bank live");
+      failures++;
+    end
+
+    // abort in the middle of the iterations
+    live_before = live;
+    write_reg(REG_JOB_CMD, 32'(JOB_IDENTIFY) | (32'(CHAIN) << 4));
+    repeat (2500) @(posedge clk);
+    write_reg(REG_JOB_CMD, 32'(JOB_ABORT));
+    wait_job(status, clocks);
+    $display("seq_smoke: ABORT during IDENTIFY result %0d after %0d clocks", status[20:16], clocks);
+    if (status[20:16] != 5'(ERR_ABORTED)) failures++;
+    check_log(ERR_ABORTED, "ABORT");
+    check_live("ABORT", live);
+    if (live != live_before) begin
+      $display("seq_smoke: ABORT changed the live bank");
+      failures++;
+    end
+
+    summary = $sformatf(
+        "IDENTIFY committed in %0d clocks, NMSE bypass %.1f dB, candidate %.1f dB, monitor %.1f dB, track %.1f dB, verify %.1f dB, abort after %0d clocks",
+        identify_clocks,
+        live_db,
+        cand_db,
+        monitor_db,
+        track_db,
+        verify_db,
+        clocks
+    );
+  endtask
+
+  // the Small-cell build has no fit yet, so IDENTIFY is refused at its start
+  task automatic small_sequence();
+    logic [31:0] status;
+    logic [31:0] clocks;
+    logic [31:0] value;
+    logic [31:0] log_word;
+    real monitor_db;
+
+    run_job(JOB_REF_CAPTURE, 1'b0, status, clocks);
+    if (status[20:16] != 5'd0) failures++;
+    check_log(ERR_NONE, "REF_CAPTURE");
+
+    run_job(JOB_IDENTIFY, 1'b1, status, clocks);
+    read_reg(REG_LOG_DATA, log_word);
+    if (status[20:16] != 5'(ERR_REFUSED_WRITE) || log_word[4:0] != 5'(ERR_REFUSED_WRITE) ||
+        log_word[15:12] != 4'(PHASE_FIT) || log_word[31] != 1'b1) begin
+      $display("seq_smoke: Small-cell IDENTIFY result %0d, log 0x%08h", status[20:16], log_word);
+      failures++;
+    end
+    check_log(ERR_NONE, "IDENTIFY");
+
+    run_job(JOB_MONITOR, 1'b0, status, clocks);
+    read_nmse(1'b0, monitor_db);
+    if (status[20:16] != 5'd0 || !(monitor_db < -20.0)) failures++;
+    check_log(ERR_NONE, "MONITOR");
+    read_reg(chain_reg(CHAIN, CH_STATUS), value);
+    if (value[1:0] != 2'(SEL_BYPASS) || u_dut.src_play != '0) begin
+      $display("seq_smoke: Small-cell chain status 0x%08h after MONITOR", value);
+      failures++;
+    end
+    summary = $sformatf("Small-cell IDENTIFY refused in phase FIT, bypass MONITOR NMSE %.1f dB",
+                        monitor_db);
+  endtask
+
+  initial begin
+    failures = 0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    rst_n = 1'b0;
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // configuration
+    write_reg(REG_IRQ_ENABLE, 32'hF);
+    write_reg(REG_ILC_CTRL, 32'(iterations) | (32'(log2_l) << 8) | (32'(log2_n) << 12));
+    write_reg(REG_ILC_INIT_GAIN, 32'(GAMMA_ONE));
+    write_reg(chain_reg(CHAIN, CH_ALIGN_DELAY), 32'(loop_delay) | (32'd1 << 31));
+    write_reg(chain_reg(CHAIN, CH_ALIGN_FRAC), 32'd0);
+    write_reg(chain_reg(CHAIN, CH_ALIGN_GAIN_I), 32'(GAIN_ONE));
+    write_reg(chain_reg(CHAIN, CH_ALIGN_GAIN_Q), 32'd0);
+    write_reg(chain_reg(CHAIN, CH_ALIGN_STEP), 32'(GAMMA_ONE));
+    for (int power = 0; power < 3; power++) begin
+      write_reg(chain_reg(CHAIN, CH_COEFF_MAP + 8'(4 * power)), 32'h80 | (32'(power) << 4));
+    end
+
+    if (SMALL) begin
+      small_sequence();
+    end else begin
+      macro_sequence();
+    end
+
+    if (failures == 0) begin
+      $display("PASS seq_smoke: %s", summary);
+    end else begin
+      $display("FAIL seq_smoke: %0d failures, %s", failures, summary);
+    end
+    $finish;
+  end
+
+endmodule
