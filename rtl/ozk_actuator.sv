@@ -125,6 +125,7 @@ module ozk_actuator
   for (genvar lane = 0; lane < LANES; lane++) begin : g_cordic
     ozk_cordic_mag u_cordic_mag (
         .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
         .i_sample(x_r[1][lane]),
         .o_mag   (mag[lane])
     );
@@ -302,7 +303,7 @@ module ozk_actuator
     o_dac_valid == flight_valid_r[ACT_LATENCY]);
 
   a_zero_when_invalid :
-  assert property (@(posedge i_clk) !o_dac_valid |-> o_dac_pair == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_dac_valid |-> o_dac_pair == '0);
 
   a_tap_zero_when_invalid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

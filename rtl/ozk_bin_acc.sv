@@ -92,6 +92,7 @@ module ozk_bin_acc
 
   ozk_cordic_mag u_cordic (
       .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
       .i_sample(ref_r),
       .o_mag   (mag)
   );

@@ -496,6 +496,7 @@ module ozk_bin_fit
 
   ozk_cordic_mag u_gain_mag (
       .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
       .i_sample(gain_sample),
       .o_mag   (gain_mag)
   );

@@ -2,6 +2,7 @@ module ozk_cordic_mag
   import ozk_pkg::*;
 (
     input  logic i_clk,
+    input  logic i_rst_n,
     input  iq_t  i_sample,
     output mag_t o_mag
 );
@@ -79,10 +80,19 @@ module ozk_cordic_mag
   end
 
 `ifndef SYNTHESIS
+  // the rotation stages are not reset, so each check waits until its stage holds a sample taken after reset
+  logic [ROTATION_STAGES-1:0] filled_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) filled_r <= '0;
+    else filled_r <= {filled_r[ROTATION_STAGES-2:0], 1'b1};
+  end
+
   // x only grows and must never reach the sign bit
   for (genvar stage = 0; stage < ROTATION_STAGES; stage++) begin : g_range
     a_x_in_range :
-    assert property (@(posedge i_clk) !$isunknown(stage_r[stage].x) |-> stage_r[stage].x >= 0);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      filled_r[stage] |-> stage_r[stage].x >= 0);
   end
 `endif
 

@@ -89,6 +89,7 @@ module ozk_corr_basis
 
   ozk_cordic_mag u_cordic (
       .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
       .i_sample(input_x_r),
       .o_mag   (magnitude)
   );

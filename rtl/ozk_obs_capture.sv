@@ -176,6 +176,7 @@ module ozk_obs_capture
   logic [REJECT_REASONS-1:0][REJECT_COUNT_W-1:0] reject_count_r;
   logic [WATCHDOG_W-1:0] clocks_r;
   logic watchdog_hit;
+  logic completing;
   logic rejects_over;
   logic writes_idle;
   logic reading;
@@ -459,6 +460,11 @@ module ozk_obs_capture
   assign rejects_over = total_rejects_r > TOTAL_W'(reject_limit_r);
   assign accepted_next = accepted_r + 1'b1;
 
+  // a capture that completes on the clock its watchdog or reject limit trips ends done
+  assign completing = state_r == ST_TAIL && (mode_r == CAP_MODE_REFERENCE ? writes_idle :
+      decide && reasons == '0 &&
+      (accepted_next == (MAX_LOG2_L + 1)'(1 << log2_l_r) || mode_r == CAP_MODE_LIVE));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= ST_IDLE;
@@ -540,7 +546,7 @@ module ozk_obs_capture
         end
       endcase
 
-      if (state_r != ST_IDLE && state_r != ST_DRAIN) begin
+      if (state_r != ST_IDLE && state_r != ST_DRAIN && !completing) begin
         if (rejects_over) begin
           state_r <= ST_DRAIN;
           o_fail  <= 1'b1;

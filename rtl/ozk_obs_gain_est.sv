@@ -87,12 +87,14 @@ module ozk_obs_gain_est
 
     ozk_cordic_mag u_y_mag (
         .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
         .i_sample(y),
         .o_mag   (y_mag)
     );
 
     ozk_cordic_mag u_yd_mag (
         .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
         .i_sample(yd),
         .o_mag   (yd_mag)
     );

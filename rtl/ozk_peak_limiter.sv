@@ -305,7 +305,7 @@ module ozk_peak_limiter
     o_valid == valid_in_r[LIMITER_LATENCY]);
 
   a_zero_when_invalid :
-  assert property (@(posedge i_clk) !o_valid |-> o_pair == '0 && !o_guard_hit);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_valid |-> o_pair == '0 && !o_guard_hit);
 `endif
 // verilog_format: on
 

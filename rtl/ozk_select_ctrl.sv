@@ -78,11 +78,11 @@ module ozk_select_ctrl
 `ifndef SYNTHESIS
   a_tag_changes_at_strobe_or_timeout :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $changed(o_sel) |-> o_ack && ($past(i_strobe) || o_timeout_hit));
+    $changed(o_sel) && $past(i_rst_n) |-> o_ack && ($past(i_strobe) || o_timeout_hit));
 
   a_ack_follows_arm :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ack |-> $past(o_armed) && (!o_armed || $past(i_arm)));
+    o_ack && $past(i_rst_n) |-> $past(o_armed) && (!o_armed || $past(i_arm)));
 
   a_ack_one_clock_per_arm :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
