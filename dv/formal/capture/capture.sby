@@ -1,0 +1,19 @@
+[tasks]
+bound
+
+[options]
+mode prove
+depth 6
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL ozk_pkg.sv ozk_word_pack.sv ozk_obs_capture.sv ozk_obs_capture_formal.sv --top ozk_obs_capture_formal
+prep -top ozk_obs_capture_formal
+
+[files]
+rtl/ozk_pkg.sv
+rtl/ozk_word_pack.sv
+rtl/ozk_obs_capture.sv
+dv/formal/capture/ozk_obs_capture_formal.sv

@@ -1,0 +1,61 @@
+# SymbiYosys proofs (make formal) and their assertions in Verilator (test-formal_sva)
+
+SBY ?= sby
+FORMAL_BUILD := $(BUILD)/formal
+FORMAL_TIMEOUT ?= 1200
+
+# proof folder and sby task, one entry each
+FORMAL_PROOFS := select_ctrl:kind peak_limiter:guard capture:bound
+FORMAL_NAMES := $(foreach proof,$(FORMAL_PROOFS),$(word 1,$(subst :, ,$(proof))))
+
+TESTS += formal_sva
+
+.PHONY: formal $(FORMAL_NAMES:%=formal-%) test-formal_sva
+
+formal: $(FORMAL_NAMES:%=formal-%)
+	@echo "formal: $(words $(FORMAL_NAMES)) proofs passed"
+
+# sby reads the file list relative to the repository root
+$(FORMAL_NAMES:%=formal-%): formal-%:
+	@mkdir -p $(FORMAL_BUILD)
+	@task=$(word 2,$(subst :, ,$(filter $*:%,$(FORMAL_PROOFS)))); \
+	dir=$(FORMAL_BUILD)/$*; log=$(FORMAL_BUILD)/$*.log; start=$$(date +%s); \
+	test -f dv/formal/$*/$*.sby || { echo "formal $*: dv/formal/$*/$*.sby is missing"; exit 1; }; \
+	command -v $(SBY) > /dev/null || { echo "formal $*: $(SBY) not found"; exit 1; }; \
+	timeout $(FORMAL_TIMEOUT) $(SBY) -f dv/formal/$*/$*.sby $$task -d $$dir > $$log 2>&1; rc=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	if [ $$rc = 0 ] && grep -q "DONE (PASS, rc=0)" $$log; then \
+	  how=$$(grep -o "successful proof by k-induction\|engine_0 (abc pdr) returned pass" $$log | head -1); \
+	  depth=$$(sed -n 's/^depth *//p' dv/formal/$*/$*.sby | head -1); \
+	  case "$$how" in \
+	    *k-induction*) echo "formal $*: PASS, unbounded (k-induction at depth $$depth), $$seconds s";; \
+	    *pdr*) echo "formal $*: PASS, unbounded (abc pdr), $$seconds s";; \
+	    *) echo "formal $*: FAIL, passed without an unbounded proof, log $$log"; exit 1;; \
+	  esac; \
+	else \
+	  status=$$(grep -o "DONE ([A-Z]*" $$log | tail -1 | sed 's/DONE (//'); \
+	  [ $$rc = 124 ] && status=TIMEOUT; \
+	  grep "failed assertion\|counterexample trace" $$log | sed 's/^SBY [0-9: ]*//' | head -8; \
+	  echo "formal $*: FAIL ($${status:-no status}) after $$seconds s, log $$log"; exit 1; \
+	fi
+
+# the three wrappers in one build, driven by random stimulus on a fixed seed
+FORMAL_SVA_BUILD := $(FORMAL_BUILD)/sva
+FORMAL_SVA_SOURCES := rtl/ozk_pkg.sv dv/formal/ozk_formal_sva_tb.sv
+FORMAL_SVA_DIRS := -y rtl $(addprefix -y dv/formal/,$(FORMAL_NAMES))
+
+$(FORMAL_SVA_BUILD)/Vtb: $(FORMAL_SVA_SOURCES) $(wildcard rtl/*.sv) $(wildcard dv/formal/*/*.sv)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(FORMAL_SVA_DIRS) $(FORMAL_SVA_SOURCES) \
+	  --top-module ozk_formal_sva_tb --Mdir $(@D) -o Vtb
+
+test-formal_sva: $(FORMAL_SVA_BUILD)/Vtb
+	@timeout 60 $< +verilator+seed+7 +verilator+error+limit+100 > $(FORMAL_SVA_BUILD)/run.log 2>&1; rc=$$?; \
+	fired=$$(grep -o "Assertion failed in [^:]*" $(FORMAL_SVA_BUILD)/run.log | sed 's/.*\.//' | sort -u | tr '\n' ' '); \
+	summary=$$(sed -n 's/^formal_sva run: //p' $(FORMAL_SVA_BUILD)/run.log); \
+	if [ $$rc = 0 ] && [ -n "$$summary" ] && [ -z "$$fired" ] && ! grep -q "%Error\|^FAIL" $(FORMAL_SVA_BUILD)/run.log; then \
+	  echo "PASS formal_sva: $$summary"; \
+	else \
+	  grep "^FAIL" $(FORMAL_SVA_BUILD)/run.log; \
+	  echo "FAIL formal_sva: exit $$rc, assertions fired: $${fired:-none}, log $(FORMAL_SVA_BUILD)/run.log"; exit 1; \
+	fi
