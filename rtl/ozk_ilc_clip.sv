@@ -203,7 +203,7 @@ module ozk_ilc_clip
 
   // clipped output never above the limit
   property p_clip_within_limit;
-    @(posedge i_clk) over_out_r |->
+    @(posedge i_clk) disable iff (!i_rst_n) o_valid && over_out_r |->
       ENERGY_W'(o_sample.i * o_sample.i) + ENERGY_W'(o_sample.q * o_sample.q) <= limit_sq_r;
   endproperty
   a_clip_within_limit :

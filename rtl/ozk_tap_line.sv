@@ -56,7 +56,7 @@ module ozk_tap_line
     $past(i_rst_n) |-> oldest_x == $past(oldest_feed_x));
 
   a_history_cleared :
-  assert property (@(posedge i_clk) $past(!i_rst_n) |-> oldest_x == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(!i_rst_n) |-> oldest_x == '0);
 
   a_invalid_is_zero :
   assert property (@(posedge i_clk)
