@@ -184,12 +184,13 @@ Reset
 -----
 
 There is one clock domain, so one reset covers the whole block. The reset is
-synchronous. ``o_pready`` is low in every clock in which ``i_rst_n`` is low.
-Every ``o_dac_valid`` is low from the first rising edge of ``i_clk`` at which
-``i_rst_n`` is sampled low until a pair that entered after reset reaches the
-output, so in the clock in which ``i_rst_n`` first falls it still shows the
-pair that was already in flight. The chain and ORx inputs are ignored in
-every clock in which ``i_rst_n`` is low. After reset every chain is in bypass with
+synchronous. ``o_pready`` and every ``o_dac_valid`` are low, and every
+``o_dac_pair`` is zero, in every clock in which ``i_rst_n`` is low. The DAC
+outputs are gated by ``i_rst_n`` directly for this, so there is a
+combinational path from ``i_rst_n`` to them. After reset ``o_dac_valid``
+stays low until the first valid pair that entered after reset reaches the
+output. The chain and ORx inputs are ignored in every clock in which
+``i_rst_n`` is low. After reset every chain is in bypass with
 both banks empty, REF is marked empty, per-chain alignment is unknown, the
 sequencer is idle and the error log is empty. Control state is reset. LUT,
 RAM and datapath contents are not, and nothing reads them before they are
