@@ -1,0 +1,88 @@
+# Ozark-DPD
+
+Ozark-DPD is a digital predistortion engine for 5G NR radio units. The Macro
+build linearizes four transmit chains at 614.4 Msps each, two samples per
+clock at 307.2 MHz, with a generalized memory polynomial (GMP) actuator of 12
+interpolated LUT branches per chain. Identification runs in hardware by
+iterative learning control (ILC) on a shared, noisy observation receiver,
+coherent averaging and least squares, and a new coefficient set only goes
+live after a verification capture shows it is better than the live one. The
+Small-cell build has two chains, a memoryless LUT, a 10-bit observation port
+and a bin fitter in place of the correlator and solver.
+
+```
+ CFR pairs ─►┌──────────────── ozk_actuator, one per chain ───────────────┐─► DAC pairs
+             │ source mux, CORDIC |x|, tap line, 12 LUT branches, adder    │
+             │ tree, bypass, peak limiter                                  │
+             └────▲──────────────────▲─────────────────────┬──────────────┘
+       playback   │ shadow writes,   │ arm, ack            │ chain input tap
+  ┌───────────────┴───┐  ┌───────────┴─────────┐  ┌────────▼───────────────────┐
+  │ ozk_ilc           │◄►│ ozk_capture_mem     │◄►│ ozk_observation            │◄─ ORx pairs
+  │ playback, passes  │  │ REF, PLAY x2, OBS x2│  │ steer, capture, checks,    │─► o_orx_sel
+  └───────────────────┘  └──────────▲──────────┘  │ delay search, conditioning │
+                                    │             └────────────────────────────┘
+  ┌────────────────┐   ┌────────────┴───┐   ┌──────────────────────────────┐
+  │ ozk_correlator │──►│ ozk_solver     │──►│ ozk_lut_gen, ozk_bank_mgr     │
+  └────────────────┘   └────────────────┘   └──────────────────────────────┘
+  ozk_seq and ozk_regs (APB4, one interrupt) start and watch every unit
+```
+
+## Features
+
+- Four chains (Macro) or two (Small-cell), one pair per clock per chain, no
+  backpressure, fixed forward latency of 28 clocks in every mode.
+- 12 GMP branches per chain, each a 64-node complex LUT interpolated on a
+  CORDIC magnitude, with per-branch delay and lag, double-banked and swapped
+  per pair at a frame strobe, with a strobe timeout.
+- Peak limiter on every output with a rounded-down reciprocal square root and
+  an exact guard stage.
+- Capture memory of one-port RAMs (REF, two PLAY buffers, two OBS banks) on a
+  fixed four-slot schedule, averaged captures up to L = 64 over N up to 8,192.
+- ILC with the linear and instantaneous-gain learning laws, clipping to the PA
+  maximum input, divergence detection that halves the step and then aborts.
+- Correlator of 64 complex MAC lanes and an FP32 Cholesky solver with diagonal
+  loading, condition and coefficient-norm checks.
+- Bank manager with empty, loaded and committed banks, trial, commit and
+  rollback, and APB4 registers with an error log and one interrupt.
+
+The methods are those of "Iterative Learning Control for RF Power Amplifier
+Linearization" (sections III and IV) and, for amplitude thresholding and the
+slope-scaled update of the Small-cell build, "Memoryless Polynomial Adaptive
+Predistortion" (section 3).
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| rtl/ | SystemVerilog sources, one module per file, and the file lists ozk_dpd_macro.f and ozk_dpd_small.f |
+| dv/ | testbenches, plant models, the Python reference model, test inputs (dv/tests/cases), mutant table |
+| doc/ | specification and design documents in reStructuredText, starting with doc/interface.rst |
+| syn/ | synthesis configuration and constraints for the OpenROAD flow on ASAP7 |
+| sw/ | C register header |
+| scripts/ | generators of constant tables and the register header, test and mutant runners |
+
+## Running
+
+The test command is
+
+```
+make lint test elab mutants
+```
+
+which is what `.ci/run` runs after installing the Python packages it needs
+(scipy 1.16.3 and py3gpp 0.6.0, pinned). `make synth` synthesizes and times a
+design on ASAP7 with the stock OpenROAD flow from a folder outside the
+repository, and `make formal` runs the SymbiYosys proofs. Tools expected on
+the path are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys and the
+OpenROAD flow scripts in `$FLOW_HOME`.
+
+## Measured results
+
+Every figure below names the make target that measured it.
+
+| Figure | Requirement | Measured | Target |
+|---|---|---|---|
+| actuator NMSE against a double-precision model of the same LUTs | -60 dB or better | see doc/verification.rst | `make test-actuator_nmse` |
+| forward latency | at most 32 clocks | 28 clocks | `make test-actuator_bitexact` |
+
+Known issues are listed in doc/known_issues.rst.
