@@ -110,3 +110,9 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+# equivalence proofs of surviving mutants, outside CI (each takes minutes)
+mutants-eqy:
+	@for listing in dv/mutants/eqy/*.files; do \
+	  $(PYTHON) scripts/mutants.py prove --id $$(basename $$listing .files) --build $(INFRA)/mutants || exit 1; \
+	done

@@ -22,6 +22,8 @@ TABLE_HEADER = (
     "# repository by scripts/mutants.py, never to the design itself.\n"
 )
 MAX_WAIVERS = 2
+EQUIVALENT = "proved equivalent by eqy"
+EQY_FOLDER = "dv/mutants/eqy"
 
 TOKEN = re.compile(
     r"\s+|//.*|\d+'[sS]?[bBoOdDhH][0-9a-fA-F_xXzZ?]+|'[sS]?[bBoOdDhH][0-9a-fA-F_xXzZ?]+|'[01xXzZ]"
@@ -531,7 +533,7 @@ def run(args):
             fail(f"joined unit '{name}' is not in {UNITS}")
         if not any(row["unit"] == name for row in rows):
             fail(f"joined unit '{name}' has no rows in {TABLE}")
-    waivers = [row for row in rows if row["waiver"]]
+    waivers = [row for row in rows if row["waiver"] and not row["waiver"].startswith(EQUIVALENT)]
     if len(waivers) > MAX_WAIVERS:
         fail(f"{len(waivers)} waivers in {TABLE}, at most {MAX_WAIVERS} are allowed")
 
@@ -611,12 +613,58 @@ def run(args):
         sys.exit(1)
 
 
+# equivalence of a surviving mutant, outside CI
+
+def prove(args):
+    rows = {row["id"]: row for row in read_table()}
+    if args.id not in rows:
+        fail(f"no row {args.id} in {TABLE}")
+    row = rows[args.id]
+    listing = os.path.join(EQY_FOLDER, f"{args.id}.files")
+    if not os.path.exists(listing):
+        fail(f"{listing} is missing")
+    sources = open(listing).read().split()
+    number = locate(row)
+    if number is None:
+        fail(f"{args.id}: its line is gone from {row['file']}")
+    folder = os.path.abspath(os.path.join(args.build, f"eqy_{args.id}"))
+    if os.path.exists(folder):
+        shutil.rmtree(folder)
+    os.makedirs(folder)
+    lines = open(row["file"]).read().split("\n")
+    original = lines[number - 1]
+    lines[number - 1] = original[:len(original) - len(original.lstrip())] + row["new"]
+    gate_file = os.path.join(folder, os.path.basename(row["file"]))
+    open(gate_file, "w").write("\n".join(lines))
+    top = os.path.splitext(os.path.basename(row["file"]))[0]
+    libraries = sorted(glob.glob(os.path.join(os.environ.get("FLOW_HOME", "/opt/orfs/flow"),
+                                              "platforms/asap7/lib/NLDM/fakeram7_*.lib")))
+    if not libraries:
+        fail("no fakeram7 Liberty files for the RAM macros")
+    def design(mutated):
+        files = [gate_file if mutated and path == row["file"] else os.path.abspath(path) for path in sources]
+        return (f"read_liberty -lib {' '.join(libraries)}\n"
+                f"read_slang -D SYNTHESIS {' '.join(files)} --top {top}\nprep -top {top}\n")
+    config = os.path.join(folder, f"{args.id}.eqy")
+    open(config, "w").write(f"[gold]\n{design(False)}\n[gate]\n{design(True)}\n"
+                            "[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n")
+    result = subprocess.run(["eqy", "-f", config], cwd=folder, stdin=subprocess.DEVNULL,
+                            capture_output=True, text=True)
+    tail = result.stdout.strip().split("\n")[-1] if result.stdout.strip() else ""
+    print(f"{args.id}: {tail}")
+    if result.returncode != 0 or "DONE (PASS" not in tail:
+        sys.exit(1)
+
+
 parser = argparse.ArgumentParser()
 commands = parser.add_subparsers(dest="command", required=True)
 draw_parser = commands.add_parser("draw")
 draw_parser.add_argument("--unit", required=True)
 draw_parser.add_argument("--count", type=int, required=True)
 draw_parser.add_argument("--build", default="build/infra/mutants")
+prove_parser = commands.add_parser("prove")
+prove_parser.add_argument("--id", required=True)
+prove_parser.add_argument("--build", default="build/infra/mutants")
 run_parser = commands.add_parser("run")
 run_parser.add_argument("--build", default="build/infra/mutants")
 run_parser.add_argument("--make", default="make")
@@ -626,5 +674,7 @@ run_parser.add_argument("--min-timeout", type=float, default=120)
 arguments = parser.parse_args()
 if arguments.command == "draw":
     draw(arguments)
+elif arguments.command == "prove":
+    prove(arguments)
 else:
     run(arguments)
