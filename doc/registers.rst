@@ -220,6 +220,13 @@ Global registers
      - 1 sets the step to 2/(Jmin+Jmax) from the measured gains.
    * -
      -
+     - 6
+     - ALIGN_FIXED
+     - RW
+     - 0
+     - 1 makes IDENTIFY use the programmed CH_ALIGN_* values, 0 makes it estimate the alignment.
+   * -
+     -
      - 10:8
      - LOG2_L
      - RW
@@ -238,21 +245,22 @@ Global registers
      - STEP
      - RW
      - 0x2000
-     - Step gamma, unsigned Q2.14.
+     - Step beta of the instantaneous-gain law, unsigned Q3.13 (1.0 is 0x2000). The
+       linear-law step gamma is the chain's ``CH_ALIGN_STEP``.
    * - 0x0038
      - ILC_RHO
      - 15:0
      - RHO
      - RW
-     - 0x4000
-     - Factor rho, unsigned Q2.14.
+     - 0x1000
+     - Divergence factor rho, unsigned Q4.12 (1.0 is 0x1000).
    * - 0x003C
      - ILC_INIT_GAIN
      - 15:0
      - INIT_GAIN
      - RW
-     - 0x4000
-     - 1/gavg for u1 = yd/gavg, unsigned Q2.14.
+     - 0x2000
+     - 1/gavg for u1 = yd/gavg, unsigned Q3.13 (1.0 is 0x2000).
    * - 0x0040
      - ILC_AMP_THRESHOLD
      - 15:0
@@ -323,6 +331,20 @@ Global registers
      - RW
      - 0
      - Sample index bit 12 of the window.
+   * - 0x006C
+     - CAP_SEARCH_WINDOW
+     - 9:0
+     - START
+     - RW
+     - 1
+     - First lag searched.
+   * -
+     -
+     - 24:16
+     - LAGS
+     - RW
+     - 128
+     - Number of lags searched, 1 to 256.
    * - 0x0070
      - SOLVER_LOADING
      - 31:0
@@ -460,7 +482,16 @@ the chain) and reports it as a job error with its code in the log.
 
 An ``ILC_CTRL`` write outside the listed ranges is refused and the register
 keeps its value. So is a ``CAP_CTRL`` write with ``ORX_SELECT`` not below
-CHAINS, and a ``CAP_WINDOW_PAGE`` write with ``MEM`` above 4.
+CHAINS, a ``CAP_WINDOW_PAGE`` write with ``MEM`` above 4, and a
+``CAP_SEARCH_WINDOW`` write with ``LAGS`` of 0 or above 256.
+
+An IDENTIFY with ``ILC_CTRL.ALIGN_FIXED`` clear estimates the alignment on its
+first averaged capture. The delay search covers the lags ``START`` to
+``START + LAGS - 1`` of ``CAP_SEARCH_WINDOW``, and the result is written into
+the ``CH_ALIGN_*`` registers of the chain (with ``CH_ALIGN_STEP`` as well when
+``ILC_CTRL.AUTO_STEP`` is set). A failed estimate clears
+``CH_ALIGN_DELAY.KNOWN``. With ``ALIGN_FIXED`` set, IDENTIFY uses the values
+written by software, as TRACK, MONITOR and VERIFY always do.
 
 ``CAP_CTRL.ORX_SELECT`` drives ``o_orx_sel`` while no job steers the
 observation receiver. A running job that observes a chain steers it to that
@@ -654,7 +685,7 @@ is mapped.
      - KNOWN
      - RW
      - 0
-     - Alignment is known. A job without it runs the delay search.
+     - Alignment is known. IDENTIFY measures it unless ILC_CTRL.ALIGN_FIXED is set.
    * - 0x24
      - CH_ALIGN_FRAC
      - 15:0
@@ -682,7 +713,7 @@ is mapped.
      - STEP
      - RW
      - 0
-     - Unsigned Q2.14, as ILC_STEP.
+     - Linear-law step gamma, unsigned Q3.13, as ILC_STEP.
    * - 0x40
      - CH_NMSE_LIVE_ERR
      - 31:0
@@ -972,6 +1003,8 @@ i_job_error         in     1                           sets ``IRQ_STATUS.JOB_ERR
 i_nmse_alarm        in     1                           sets ``IRQ_STATUS.NMSE_ALARM``
 i_nmse              in     nmse_update_t               writes ``CH_NMSE_*`` of one chain
 i_align             in     align_update_t              writes ``CH_ALIGN_*`` of one chain
+o_search_window     out    search_window_t             ``CAP_SEARCH_WINDOW``
+o_align_fixed       out    1                           ``ILC_CTRL.ALIGN_FIXED``
 i_orx_steer         in     orx_steer_t                 ORx steering by a running job
 i_ref_locked        in     1                           REF is used by a job, REF writes refused
 o_ref_written       out    1                           a REF word was written through the window

@@ -59,13 +59,17 @@ with the job error interrupt and one log entry.
 Condition                                      Jobs                  Code                    Logged phase
 =============================================  ====================  ======================  =============
 Small-cell build                               IDENTIFY, TRACK       ``ERR_REFUSED_WRITE``   PHASE_FIT
-alignment of the chain not known               all but REF_CAPTURE   ``ERR_NO_ALIGNMENT``    PHASE_ALIGN
+alignment of the chain not known               see below             ``ERR_NO_ALIGNMENT``    PHASE_ALIGN
 ``USE_REF`` with no REF loaded for the chain   IDENTIFY, VERIFY      ``ERR_NO_REF``          PHASE_REF
 bypass live, or live theta-valid flag clear    TRACK                 ``ERR_NO_COMMITTED``    PHASE_IDLE
 shadow bank claim refused                      IDENTIFY              ``ERR_OWNED_STORE``     PHASE_REF
 shadow bank claim refused                      TRACK                 ``ERR_OWNED_STORE``     PHASE_CAPTURE
 no APB load in the shadow bank to adopt        VERIFY                ``ERR_OWNED_STORE``     PHASE_REF
 =============================================  ====================  ======================  =============
+
+The alignment check applies to TRACK, MONITOR and VERIFY, and to IDENTIFY
+only when ``ILC_CTRL.ALIGN_FIXED`` is set. Otherwise IDENTIFY estimates the
+alignment itself, as described below.
 
 Identification
 --------------
@@ -87,7 +91,9 @@ the step, and ``ITERATION`` shows k.
 #. For k = 1 to K an averaged capture of L repetitions is taken (PHASE_CAPTURE)
    and the update pass writes u(k+1) into the other PLAY buffer
    (PHASE_UPDATE). The next capture starts only once the playback has moved
-   to that buffer. Divergence reruns are made by the ILC engine itself.
+   to that buffer. Divergence reruns are made by the ILC engine itself. In
+   iteration 1 the alignment estimate runs between the capture and the
+   update pass (PHASE_ALIGN).
 #. The playback is restarted on REF and the bypass request is dropped, so yd
    goes through the live set, or through bypass while nothing is committed.
    The H^H u* pass, the solve and the LUT build into the shadow bank start at
@@ -118,6 +124,36 @@ been acknowledged, because until then the playback supplies the frame
 strobes. Both the flip back from bypass and a rollback complete within one
 repetition of the playback, or within ``STROBE_TIMEOUT`` if the playback has
 stopped.
+
+Alignment estimate
+------------------
+
+Unless ``ILC_CTRL.ALIGN_FIXED`` is set, IDENTIFY starts with the alignment of
+the chain marked unknown, whatever ``CH_ALIGN_DELAY.KNOWN`` holds. The first
+averaged capture is therefore taken with ``i_align.known`` low, and its slip
+check compares each repetition with the committed sum. When that capture is
+done, ``ozk_seq_ilc`` pulses ``i_align_start`` of the observation unit. The
+delay search over ``CAP_SEARCH_WINDOW``, the fractional refinement and the
+gain estimate then run on the committed OBS bank, and no capture or pass is
+started until ``o_align_done`` or ``o_align_fail``.
+
+The update of the observation unit (delay, fraction, c and ``known``) is
+written into the ``CH_ALIGN_*`` registers of the chain and replaces the
+latched alignment of the job, so the update passes, the baseline and the
+verification of this job use it. The gain extremes go straight to the ILC
+engine. When ``ILC_CTRL.AUTO_STEP`` is set, the step 2/(Jmin+Jmax) of the
+ILC engine is also written into ``CH_ALIGN_STEP`` and the latched alignment
+when ``o_auto_step_valid`` is raised. The update pass waits for that step.
+
+A failed estimate ends the job with the error code of the observation unit
+(``ERR_OUT_OF_WINDOW``) in PHASE_ALIGN. The update that comes with the
+failure clears ``CH_ALIGN_DELAY.KNOWN``, and the live set is not changed.
+An unwind waits until the estimate is idle, so that no capture of the next
+job starts while the refinement still reads the capture memory.
+
+With ``ILC_CTRL.ALIGN_FIXED`` set, IDENTIFY uses the programmed ``CH_ALIGN_*``
+values and is refused with ``ERR_NO_ALIGNMENT`` when they are not marked
+known. TRACK, MONITOR and VERIFY always use the stored alignment.
 
 Other jobs
 ----------
@@ -272,6 +308,7 @@ i_auto_track         in   logic                     ``AUTO_CTRL.TRACK``
 i_auto_monitor       in   logic                     ``AUTO_CTRL.MONITOR``
 i_auto_chains        in   [CHAINS-1:0]              ``AUTO_CTRL.CHAINS``
 i_strobe_timeout     in   [31:0]                    ``STROBE_TIMEOUT``, for the unwind bound check
+i_align_fixed        in   logic                     ``ILC_CTRL.ALIGN_FIXED``
 o_ilc_cfg            out  ilc_cfg_t                 ILC parameters latched at the job start
 o_cap_cfg            out  cap_cfg_t                 capture parameters latched at the job start
 o_solver_cfg         out  solver_cfg_t              solver parameters latched at the job start
@@ -305,6 +342,13 @@ i_cap_busy           in   logic                     capture in progress
 i_cap_done           in   logic                     capture done, one clock
 i_cap_fail           in   logic                     capture failed, one clock
 i_cap_err            in   err_e                     capture failure code
+o_align_start        out  logic                     start the alignment estimate, one clock
+i_align_busy         in   logic                     alignment estimate running
+i_align_done         in   logic                     alignment estimated, one clock
+i_align_fail         in   logic                     alignment estimate failed, one clock
+i_align_err          in   err_e                     alignment failure code
+i_align_update       in   align_update_t            alignment measured by the observation unit
+o_align_update       out  align_update_t            alignment and step for ``CH_ALIGN_*``
 o_play_start         out  logic                     playback start, one clock
 o_play_source        out  cap_mem_e                 REF or PLAY0
 o_play_stop          out  logic                     playback stop, one clock
@@ -323,6 +367,8 @@ i_pass_fail          in   logic                     pass failed, one clock
 i_pass_err           in   err_e                     pass failure code
 i_err_norm           in   fp32_t                    error norm of the last pass
 i_ref_norm           in   fp32_t                    reference norm of the last pass
+i_auto_step          in   [STEP_W-1:0]              automatic step of the ILC engine
+i_auto_step_valid    in   logic                     automatic step computed, one clock
 o_gram_start         out  logic                     start the Gram passes, one clock
 o_fit_start          out  logic                     start the right-hand side pass, solve and build
 o_fit_mode           out  solve_mode_e              identify or track
@@ -350,6 +396,8 @@ Assertions
   solver nor the LUT generator is running,
 * one bank request is outstanding at a time and each is answered,
 * a capture or pass is started by one sequence at a time,
+* the alignment estimate is started only in iteration 1 of an estimating
+  IDENTIFY, and its update arrives only for the chain of that job,
 * the playback stops only when the chain shows its live selection again.
 
 Verification
@@ -359,33 +407,57 @@ Verification
 plant in the testbench: the DAC output of the observed chain, compressed as
 ``y = x (1 - 0.2 |x|^2)``, delayed by 5 clocks and quantized to the ORx port.
 Traffic is a sum of eight tones inside the band of the Farrow filter at about
--12 dBFS. The coefficient map uses powers 0 to 2 of branch 0. The test runs
-REF_CAPTURE, IDENTIFY with ``USE_REF`` (N = 1,024, K = 2, L = 1), MONITOR,
-TRACK, VERIFY of the shadow bank reloaded through the LUT window (with
-``MARGIN`` lowered to 0x0200) and an ABORT 2,500 clocks into a second
-IDENTIFY. It checks the result codes, the interrupts, the log, the bank
-states and owners, and the return to traffic. ``make test-seq_small`` checks
-that the Small-cell build refuses IDENTIFY and still runs REF_CAPTURE and
-MONITOR.
+-12 dBFS. The coefficient map uses powers 0 to 2 of branch 0. The loop delay
+of the plant is 66 samples.
+
+The test runs REF_CAPTURE and then IDENTIFY with ``USE_REF`` (N = 1,024,
+K = 2, L = 1) from alignment registers that hold no alignment, with
+``AUTO_STEP`` set and a search window of lags 58 to 73. It checks that exactly
+one estimate was started, that ``CH_ALIGN_DELAY`` reads the plant delay with
+``KNOWN`` set, and that ``CH_ALIGN_STEP`` equals
+``min(65535, floor(2^26 / (Jmin + Jmax)))`` formed by the testbench from the
+gain extremes. MONITOR, TRACK and VERIFY of the shadow bank reloaded through
+the LUT window (with ``MARGIN`` lowered to 0x0200) then run on the estimated
+alignment.
+
+With ``ALIGN_FIXED`` set, IDENTIFY must be refused with ``ERR_NO_ALIGNMENT``
+while ``KNOWN`` is clear, and once the plant alignment is programmed it must
+run without an estimate and leave the ``CH_ALIGN_*`` registers unchanged. An
+ABORT 2,500 clocks into an IDENTIFY follows. With ``ALIGN_FIXED`` clear
+again, an IDENTIFY whose window (lags 67 to 82) puts the delay on its lower
+guard lag must end with ``ERR_OUT_OF_WINDOW``, clear ``KNOWN`` and keep the live bank, and an
+ABORT raised while the estimate runs must end the job only after the
+estimate is idle. Every step checks the result codes, the interrupts, the
+log, the bank states and owners, and the return to traffic.
+
+``make test-seq_small`` checks that the Small-cell build refuses IDENTIFY and
+still runs REF_CAPTURE and MONITOR.
 
 =========================================  ======================  =========
 Run                                        Result                  Clocks
 =========================================  ======================  =========
-IDENTIFY, N = 1,024, K = 2, L = 1          committed               28,416
-NMSE of bypass and candidate               -32.6 dB, -65.9 dB
-MONITOR through the committed set          -69.0 dB                1,188
-TRACK                                      committed, -71.2 dB     30,248
-VERIFY of the reloaded IDENTIFY set        committed, -68.9 dB     3,486
+IDENTIFY with estimate, N = 1,024, K = 2   committed               28,147
+estimated delay and step                   66.0012, 8,272
+NMSE of bypass and candidate               -37.9 dB, -64.8 dB
+MONITOR through the committed set          -65.1 dB                1,188
+TRACK                                      committed, -65.5 dB     30,488
+VERIFY of the reloaded IDENTIFY set        committed, -64.9 dB     3,484
+IDENTIFY with ALIGN_FIXED, KNOWN clear     ERR_NO_ALIGNMENT
+IDENTIFY with ALIGN_FIXED                  committed               28,416
 ABORT during IDENTIFY                      ERR_ABORTED             2,681
-IDENTIFY, N = 8,192, K = 8, L = 16         committed               714,358
+IDENTIFY, delay on the guard lag           ERR_OUT_OF_WINDOW
+ABORT during the estimate                  ERR_ABORTED             8,307
+IDENTIFY, N = 8,192, K = 8, L = 16         committed               724,837
 Small-cell IDENTIFY                        ERR_REFUSED_WRITE
 Small-cell MONITOR in bypass               -32.0 dB
 =========================================  ======================  =========
 
 The run at N = 8,192 captures its own yd and is started by hand with
 ``+ITERATIONS=8 +LOG2_L=4 +LOG2_N=13 +OWN_REF`` on the same testbench. Its
-IDENTIFY takes 714,358 clocks against the limit of 800,000, and 710,259 when
-REF was loaded by a REF_CAPTURE before it. The solve takes about 21,000
+first IDENTIFY, with the estimate, takes 724,837 clocks against the limit of
+800,000. An IDENTIFY with ``ALIGN_FIXED`` set on a REF loaded by a REF_CAPTURE
+takes 710,257 clocks. Only these two figures are taken from this run, because
+the later steps of the smoke sequence assume the short capture. The solve takes about 21,000
 clocks of the 35,000-clock budget for the solve and the build. In the small
 run it sets the length of the job, and in the full run it is hidden under
 the baseline capture.

@@ -153,6 +153,16 @@ module ozk_dpd
   loop_gain_t jmin;
   loop_gain_t jmax;
   align_update_t align_update;
+  align_update_t align_store;
+  search_window_t search_window;
+  logic align_fixed;
+  logic align_start;
+  logic align_busy;
+  logic align_done;
+  logic align_fail;
+  err_e align_err;
+  logic [STEP_W-1:0] auto_step;
+  logic auto_step_valid;
 
   ozk_regs #(
       .CHAINS        (CHAINS),
@@ -194,7 +204,9 @@ module ozk_dpd
       .i_job_error      (job_error),
       .i_nmse_alarm     (nmse_alarm_hit),
       .i_nmse           (nmse),
-      .i_align          (align_update),
+      .i_align          (align_store),
+      .o_search_window  (search_window),
+      .o_align_fixed    (align_fixed),
       .i_orx_steer      (orx_steer),
       .i_ref_locked     (ref_locked),
       .o_ref_written    (ref_written),
@@ -287,82 +299,92 @@ module ozk_dpd
       .CHAINS (CHAINS),
       .HAS_FIT(HAS_FIT)
   ) u_seq (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_job_cmd       (job_cmd),
-      .i_ilc_cfg       (ilc_cfg),
-      .i_cap_cfg       (cap_cfg),
-      .i_solver_cfg    (solver_cfg),
-      .i_align         (align),
-      .i_margin        (margin),
-      .i_nmse_alarm    (nmse_alarm),
-      .i_timer_interval(timer_interval),
-      .i_auto_track    (auto_track),
-      .i_auto_monitor  (auto_monitor),
-      .i_auto_chains   (auto_chains),
-      .i_strobe_timeout(strobe_timeout),
-      .o_ilc_cfg       (job_ilc_cfg),
-      .o_cap_cfg       (job_cap_cfg),
-      .o_solver_cfg    (job_solver_cfg),
-      .o_align         (job_align),
-      .o_job_status    (job_status),
-      .o_log           (seq_log),
-      .o_job_done      (job_done),
-      .o_job_error     (job_error),
-      .o_nmse_alarm    (nmse_alarm_hit),
-      .o_nmse          (nmse),
-      .o_orx_steer     (orx_steer),
-      .o_ref_locked    (ref_locked),
-      .i_ref_written   (ref_written),
-      .i_bank_status   (bank_status),
-      .i_act_sel       (live_sel),
-      .o_job_busy      (job_busy),
-      .o_job_chain     (job_chain),
-      .o_job_bypass    (job_bypass),
-      .o_bank_op       (job_op),
-      .i_bank_op_done  (job_op_done),
-      .i_bank_op_ok    (job_op_ok),
-      .o_src_play      (src_play),
-      .o_steer_req     (steer_kick),
-      .i_steer_ready   (steer_ready),
-      .o_cap_start     (cap_start),
-      .o_cap_abort     (cap_abort),
-      .o_cap_mode      (cap_mode),
-      .o_cap_log2_n    (cap_log2_n),
-      .o_cap_log2_l    (cap_log2_l),
-      .i_cap_busy      (cap_busy),
-      .i_cap_done      (cap_done),
-      .i_cap_fail      (cap_fail),
-      .i_cap_err       (cap_err),
-      .o_play_start    (play_start),
-      .o_play_source   (play_source),
-      .o_play_stop     (play_stop),
-      .i_play_new      (play_new),
-      .i_play_buffer   (play_buffer),
-      .o_pass_start    (pass_start),
-      .o_pass_kind     (pass_kind),
-      .o_pass_iteration(pass_iteration),
-      .o_pass_src      (pass_src),
-      .o_pass_dst      (pass_dst),
-      .o_pass_mode     (pass_mode),
-      .o_pass_log2_l   (pass_log2_l),
-      .i_pass_busy     (pass_busy),
-      .i_pass_done     (pass_done),
-      .i_pass_fail     (pass_fail),
-      .i_pass_err      (pass_err),
-      .i_err_norm      (err_norm),
-      .i_ref_norm      (ref_norm),
-      .o_gram_start    (gram_start),
-      .o_fit_start     (fit_start),
-      .o_fit_mode      (fit_mode),
-      .o_fit_rhs_mem   (fit_rhs_mem),
-      .o_fit_abort     (fit_abort),
-      .i_fit_busy      (fit_busy),
-      .i_fit_writing   (fit_writing),
-      .i_fit_done      (fit_done),
-      .i_fit_fail      (fit_fail),
-      .i_fit_err       (fit_err),
-      .i_fit_phase     (fit_phase)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_job_cmd        (job_cmd),
+      .i_ilc_cfg        (ilc_cfg),
+      .i_cap_cfg        (cap_cfg),
+      .i_solver_cfg     (solver_cfg),
+      .i_align          (align),
+      .i_margin         (margin),
+      .i_nmse_alarm     (nmse_alarm),
+      .i_timer_interval (timer_interval),
+      .i_auto_track     (auto_track),
+      .i_auto_monitor   (auto_monitor),
+      .i_auto_chains    (auto_chains),
+      .i_strobe_timeout (strobe_timeout),
+      .i_align_fixed    (align_fixed),
+      .o_ilc_cfg        (job_ilc_cfg),
+      .o_cap_cfg        (job_cap_cfg),
+      .o_solver_cfg     (job_solver_cfg),
+      .o_align          (job_align),
+      .o_job_status     (job_status),
+      .o_log            (seq_log),
+      .o_job_done       (job_done),
+      .o_job_error      (job_error),
+      .o_nmse_alarm     (nmse_alarm_hit),
+      .o_nmse           (nmse),
+      .o_orx_steer      (orx_steer),
+      .o_ref_locked     (ref_locked),
+      .i_ref_written    (ref_written),
+      .i_bank_status    (bank_status),
+      .i_act_sel        (live_sel),
+      .o_job_busy       (job_busy),
+      .o_job_chain      (job_chain),
+      .o_job_bypass     (job_bypass),
+      .o_bank_op        (job_op),
+      .i_bank_op_done   (job_op_done),
+      .i_bank_op_ok     (job_op_ok),
+      .o_src_play       (src_play),
+      .o_steer_req      (steer_kick),
+      .i_steer_ready    (steer_ready),
+      .o_cap_start      (cap_start),
+      .o_cap_abort      (cap_abort),
+      .o_cap_mode       (cap_mode),
+      .o_cap_log2_n     (cap_log2_n),
+      .o_cap_log2_l     (cap_log2_l),
+      .i_cap_busy       (cap_busy),
+      .i_cap_done       (cap_done),
+      .i_cap_fail       (cap_fail),
+      .i_cap_err        (cap_err),
+      .o_align_start    (align_start),
+      .i_align_busy     (align_busy),
+      .i_align_done     (align_done),
+      .i_align_fail     (align_fail),
+      .i_align_err      (align_err),
+      .i_align_update   (align_update),
+      .o_align_update   (align_store),
+      .o_play_start     (play_start),
+      .o_play_source    (play_source),
+      .o_play_stop      (play_stop),
+      .i_play_new       (play_new),
+      .i_play_buffer    (play_buffer),
+      .o_pass_start     (pass_start),
+      .o_pass_kind      (pass_kind),
+      .o_pass_iteration (pass_iteration),
+      .o_pass_src       (pass_src),
+      .o_pass_dst       (pass_dst),
+      .o_pass_mode      (pass_mode),
+      .o_pass_log2_l    (pass_log2_l),
+      .i_pass_busy      (pass_busy),
+      .i_pass_done      (pass_done),
+      .i_pass_fail      (pass_fail),
+      .i_pass_err       (pass_err),
+      .i_err_norm       (err_norm),
+      .i_ref_norm       (ref_norm),
+      .i_auto_step      (auto_step),
+      .i_auto_step_valid(auto_step_valid),
+      .o_gram_start     (gram_start),
+      .o_fit_start      (fit_start),
+      .o_fit_mode       (fit_mode),
+      .o_fit_rhs_mem    (fit_rhs_mem),
+      .o_fit_abort      (fit_abort),
+      .i_fit_busy       (fit_busy),
+      .i_fit_writing    (fit_writing),
+      .i_fit_done       (fit_done),
+      .i_fit_fail       (fit_fail),
+      .i_fit_err        (fit_err),
+      .i_fit_phase      (fit_phase)
   );
 
   // bank manager
@@ -464,10 +486,6 @@ module ozk_dpd
   logic obs_bank;
   logic cond_busy;
   logic [1:0] slot;
-  logic align_busy;
-  logic align_done;
-  logic align_fail;
-  err_e align_err;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // a narrow ORx port is placed in the upper bits of the 14-bit sample
@@ -547,8 +565,8 @@ module ozk_dpd
       .o_rep_last           (rep_last),
       .o_rep_decide         (rep_decide),
       .i_rep_reject         ('0),
-      .i_align_start        (1'b0),
-      .i_search_window      ('0),
+      .i_align_start        (align_start),
+      .i_search_window      (search_window),
       .o_align_busy         (align_busy),
       .o_align_done         (align_done),
       .o_align_fail         (align_fail),
@@ -586,8 +604,6 @@ module ozk_dpd
   logic play_active;
   logic [STEP_W-1:0] step_used;
   logic [ILC_HALVING_W-1:0] halvings;
-  logic [STEP_W-1:0] auto_step;
-  logic auto_step_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
   ozk_ilc u_ilc (

@@ -500,6 +500,7 @@ package ozk_pkg;
   localparam logic [15:0] REG_CAP_BLANK_THRESHOLD = 16'h0060;
   localparam logic [15:0] REG_CAP_SLIP_COHERENCE = 16'h0064;
   localparam logic [15:0] REG_CAP_WINDOW_PAGE = 16'h0068;
+  localparam logic [15:0] REG_CAP_SEARCH_WINDOW = 16'h006C;
   localparam logic [15:0] REG_SOLVER_LOADING = 16'h0070;
   localparam logic [15:0] REG_SOLVER_COND_LIMIT = 16'h0074;
   localparam logic [15:0] REG_SOLVER_NORM_LIMIT = 16'h0078;

@@ -44,6 +44,8 @@ module ozk_regs
     input logic i_nmse_alarm,
     input nmse_update_t i_nmse,
     input align_update_t i_align,
+    output search_window_t o_search_window,
+    output logic o_align_fixed,
     input orx_steer_t i_orx_steer,
     input logic i_ref_locked,
     output logic o_ref_written,
@@ -89,7 +91,7 @@ module ozk_regs
   localparam logic [31:0] BUILD_WORD = {8'd0, 8'(ORX_WIDTH), 8'(BRANCHES), 4'(CHAINS), 4'(BUILD)};
 
   // plain read-write registers
-  localparam int RW_COUNT = 23;
+  localparam int RW_COUNT = 24;
   localparam int RW_IRQ_ENABLE = 0;
   localparam int RW_ILC_CTRL = 1;
   localparam int RW_ILC_STEP = 2;
@@ -113,6 +115,11 @@ module ozk_regs
   localparam int RW_TIMER_INTERVAL = 20;
   localparam int RW_AUTO_CTRL = 21;
   localparam int RW_NMSE_ALARM = 22;
+  localparam int RW_CAP_SEARCH_WINDOW = 23;
+
+  localparam int ILC_CTRL_ALIGN_FIXED = 6;
+  localparam int SEARCH_START_LSB = 0;
+  localparam int SEARCH_LAGS_LSB = 16;
 
   localparam logic [31:0] AUTO_CHAINS_MASK = ((1 << CHAINS) - 1) << 8;
 
@@ -139,12 +146,13 @@ module ozk_regs
       REG_STROBE_TIMEOUT,
       REG_TIMER_INTERVAL,
       REG_AUTO_CTRL,
-      REG_NMSE_ALARM
+      REG_NMSE_ALARM,
+      REG_CAP_SEARCH_WINDOW
   };
 
   localparam logic [31:0] RW_MASK[RW_COUNT] = '{
       32'h0000_000F,
-      32'h0000_F73F,
+      32'h0000_F77F,
       32'h0000_FFFF,
       32'h0000_FFFF,
       32'h0000_FFFF,
@@ -165,15 +173,16 @@ module ozk_regs
       32'hFFFF_FFFF,
       32'hFFFF_FFFF,
       32'h0000_0003 | AUTO_CHAINS_MASK,
-      32'hFFFF_FFFF
+      32'hFFFF_FFFF,
+      32'h01FF_03FF
   };
 
   localparam logic [31:0] RW_RESET[RW_COUNT] = '{
       32'h0000_0000,
       32'h0000_D408,
       32'h0000_2000,
-      32'h0000_4000,
-      32'h0000_4000,
+      32'h0000_1000,
+      32'h0000_2000,
       32'h0000_0400,
       32'h0000_7FFF,
       32'h0000_0000,
@@ -191,7 +200,8 @@ module ozk_regs
       32'h0009_6000,
       32'h00EA_6000,
       AUTO_CHAINS_MASK,
-      32'h3C23_D70A
+      32'h3C23_D70A,
+      32'h0080_0001
   };
 
   localparam int JOB_FIELD_CHAIN = 4;
@@ -382,6 +392,10 @@ module ozk_regs
     end
     if (rw_hit[RW_CAP_WINDOW_PAGE]) begin
       rw_value_ok = rw_new[2:0] <= 3'(CAP_MEM_OBS1);
+    end
+    if (rw_hit[RW_CAP_SEARCH_WINDOW]) begin
+      rw_value_ok = rw_new[SEARCH_LAGS_LSB+:SEARCH_LAGS_W] != '0 &&
+          int'(rw_new[SEARCH_LAGS_LSB+:SEARCH_LAGS_W]) <= SEARCH_MAX_LAGS;
     end
   end
 
@@ -720,6 +734,9 @@ module ozk_regs
   assign o_auto_monitor = rw_r[RW_AUTO_CTRL][1];
   assign o_auto_chains = rw_r[RW_AUTO_CTRL][8+:CHAINS];
   assign o_nmse_alarm = rw_r[RW_NMSE_ALARM];
+  assign o_align_fixed = rw_r[RW_ILC_CTRL][ILC_CTRL_ALIGN_FIXED];
+  assign o_search_window.start = rw_r[RW_CAP_SEARCH_WINDOW][SEARCH_START_LSB+:ALIGN_DELAY_W];
+  assign o_search_window.lags = rw_r[RW_CAP_SEARCH_WINDOW][SEARCH_LAGS_LSB+:SEARCH_LAGS_W];
   assign o_orx_sel = i_orx_steer.valid ? i_orx_steer.chain : rw_r[RW_CAP_CTRL][CHAIN_W-1:0];
 
 `ifndef SYNTHESIS

@@ -21,6 +21,7 @@ module ozk_seq
     input logic i_auto_monitor,
     input logic [CHAINS-1:0] i_auto_chains,
     input logic [31:0] i_strobe_timeout,
+    input logic i_align_fixed,
 
     // parameters latched at job start
     output ilc_cfg_t o_ilc_cfg,
@@ -62,6 +63,15 @@ module ozk_seq
     input logic i_cap_done,
     input logic i_cap_fail,
     input err_e i_cap_err,
+    output logic o_align_start,
+    input logic i_align_busy,
+    input logic i_align_done,
+    input logic i_align_fail,
+    input err_e i_align_err,
+    input align_update_t i_align_update,
+
+    // measured alignment and step to the chain registers
+    output align_update_t o_align_update,
 
     // ILC engine
     output logic o_play_start,
@@ -82,6 +92,8 @@ module ozk_seq
     input err_e i_pass_err,
     input fp32_t i_err_norm,
     input fp32_t i_ref_norm,
+    input logic [STEP_W-1:0] i_auto_step,
+    input logic i_auto_step_valid,
 
     // correlator, solver and LUT generator
     output logic o_gram_start,
@@ -152,6 +164,9 @@ module ozk_seq
   cap_cfg_t cap_cfg_r;
   solver_cfg_t solver_cfg_r;
   align_t align_r;
+  logic estimate_r;
+  logic align_taken;
+  logic step_taken;
   fp32_t alarm_r;
   fp32_t margin_fp_r;
 
@@ -301,6 +316,7 @@ module ozk_seq
       .i_start         (ilc_start),
       .i_stop          (ilc_stop),
       .i_iterations    (ilc_cfg_r.iterations),
+      .i_estimate      (estimate_r),
       .o_busy          (ilc_busy),
       .o_done          (ilc_done),
       .o_fail          (ilc_fail),
@@ -326,7 +342,11 @@ module ozk_seq
       .i_pass_done     (i_pass_done),
       .i_pass_fail     (i_pass_fail),
       .i_pass_err      (i_pass_err),
-      .o_gram_start    (o_gram_start)
+      .o_gram_start    (o_gram_start),
+      .o_align_start   (o_align_start),
+      .i_align_done    (i_align_done),
+      .i_align_fail    (i_align_fail),
+      .i_align_err     (i_align_err)
   );
 
   logic trial_start;
@@ -517,7 +537,7 @@ module ozk_seq
                 failing = 1'b1;
                 fail_code = ERR_REFUSED_WRITE;
                 fail_phase = PHASE_FIT;
-              end else if (!align_r.known) begin
+              end else if (!align_r.known && !estimate_r) begin
                 failing = 1'b1;
                 fail_code = ERR_NO_ALIGNMENT;
                 fail_phase = PHASE_ALIGN;
@@ -760,7 +780,7 @@ module ozk_seq
         o_cap_abort = i_cap_busy;
         o_fit_abort = 1'b1;
         if (!ilc_busy && !trial_busy && !i_cap_busy && !i_pass_busy && !i_fit_busy &&
-            !decide_busy) begin
+            !decide_busy && !i_align_busy) begin
           state_nxt = ST_ABORT_OP;
         end
       end
@@ -939,6 +959,15 @@ module ozk_seq
       align_r <= chain_align;
       alarm_r <= i_nmse_alarm;
     end
+
+    // The first capture of an estimating job runs with the alignment unknown,
+    // so its slip check compares with the committed sum.
+    if (state_nxt == ST_START && (state_r == ST_IDLE || auto_r)) begin
+      if (job_nxt == JOB_IDENTIFY && !i_align_fixed) align_r.known <= 1'b0;
+    end else begin
+      if (align_taken) align_r <= i_align_update.value;
+      if (step_taken) align_r.step <= i_auto_step;
+    end
     if (margin_valid) margin_fp_r <= margin_fp;
     if (take_live) begin
       live_err_r <= i_err_norm;
@@ -947,6 +976,44 @@ module ozk_seq
     if (take_cand) begin
       cand_err_r <= i_err_norm;
       cand_ref_r <= i_ref_norm;
+    end
+  end
+
+  // measured alignment and automatic step
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      estimate_r <= 1'b0;
+    end else if (state_nxt == ST_START && (state_r == ST_IDLE || auto_r)) begin
+      estimate_r <= job_nxt == JOB_IDENTIFY && !i_align_fixed && HAS_FIT;
+    end
+  end
+
+  logic step_pending_r;
+
+  assign align_taken = estimate_r && i_align_update.valid && state_r != ST_IDLE &&
+      i_align_update.chain == chain_r;
+  assign step_taken = estimate_r && state_r == ST_ILC && ilc_cfg_r.auto_step && i_auto_step_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_align_update <= '0;
+      step_pending_r <= 1'b0;
+    end else begin
+      o_align_update <= '0;
+      if (align_taken) begin
+        o_align_update <= i_align_update;
+      end else if (step_pending_r) begin
+        o_align_update.valid <= 1'b1;
+        o_align_update.chain <= chain_r;
+        o_align_update.value <= align_r;
+      end
+      if (state_r == ST_IDLE) begin
+        step_pending_r <= 1'b0;
+      end else if (step_taken) begin
+        step_pending_r <= 1'b1;
+      end else if (!align_taken) begin
+        step_pending_r <= 1'b0;
+      end
     end
   end
 
@@ -1069,6 +1136,9 @@ module ozk_seq
 
   a_bank_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_op_pending_r |-> i_bank_op_done);
+
+  a_align_update_in_estimate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_align_update.valid |-> align_taken);
 
   a_playback_to_traffic_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(

@@ -7,6 +7,7 @@ module ozk_seq_ilc
     input logic i_start,
     input logic i_stop,
     input logic [ILC_ITER_W-1:0] i_iterations,
+    input logic i_estimate,
     output logic o_busy,
     output logic o_done,
     output logic o_fail,
@@ -37,24 +38,33 @@ module ozk_seq_ilc
     input logic i_pass_fail,
     input err_e i_pass_err,
 
-    output logic o_gram_start
+    output logic o_gram_start,
+
+    // alignment estimate on the first averaged capture
+    output logic o_align_start,
+    input  logic i_align_done,
+    input  logic i_align_fail,
+    input  err_e i_align_err
 );
 
   typedef enum logic [3:0] {
-    IT_IDLE     = 4'd0,
-    IT_INIT     = 4'd1,
-    IT_INIT_RUN = 4'd2,
-    IT_PLAY     = 4'd3,
-    IT_SETTLE   = 4'd4,
-    IT_CAP      = 4'd5,
-    IT_CAP_RUN  = 4'd6,
-    IT_PASS     = 4'd7,
-    IT_PASS_RUN = 4'd8,
-    IT_SWITCH   = 4'd9
+    IT_IDLE      = 4'd0,
+    IT_INIT      = 4'd1,
+    IT_INIT_RUN  = 4'd2,
+    IT_PLAY      = 4'd3,
+    IT_SETTLE    = 4'd4,
+    IT_CAP       = 4'd5,
+    IT_CAP_RUN   = 4'd6,
+    IT_PASS      = 4'd7,
+    IT_PASS_RUN  = 4'd8,
+    IT_SWITCH    = 4'd9,
+    IT_ALIGN     = 4'd10,
+    IT_ALIGN_RUN = 4'd11
   } ilc_state_e;
 
   ilc_state_e state_r, state_nxt;
   logic [ILC_ITER_W-1:0] iterations_r;
+  logic estimate_r;
   logic [ILC_ITER_W-1:0] iteration_r, iteration_nxt;
   logic fresh_r;
   logic done_nxt;
@@ -83,6 +93,7 @@ module ozk_seq_ilc
     o_pass_src = source;
     o_pass_dst = destination;
     o_gram_start = 1'b0;
+    o_align_start = 1'b0;
 
     case (state_r)
       IT_IDLE: begin
@@ -138,6 +149,21 @@ module ozk_seq_ilc
           err_nxt   = i_cap_err;
           state_nxt = IT_IDLE;
         end else if (i_cap_done) begin
+          state_nxt = estimate_r && iteration_r == ILC_ITER_W'(1) ? IT_ALIGN : IT_PASS;
+        end
+      end
+
+      IT_ALIGN: begin
+        o_align_start = 1'b1;
+        state_nxt = IT_ALIGN_RUN;
+      end
+
+      IT_ALIGN_RUN: begin
+        if (i_align_fail) begin
+          fail_nxt  = 1'b1;
+          err_nxt   = i_align_err;
+          state_nxt = IT_IDLE;
+        end else if (i_align_done) begin
           state_nxt = IT_PASS;
         end
       end
@@ -183,6 +209,7 @@ module ozk_seq_ilc
       o_pass_start = 1'b0;
       o_play_start = 1'b0;
       o_gram_start = 1'b0;
+      o_align_start = 1'b0;
     end
   end
 
@@ -190,6 +217,7 @@ module ozk_seq_ilc
     if (!i_rst_n) begin
       state_r <= IT_IDLE;
       iterations_r <= '0;
+      estimate_r <= 1'b0;
       iteration_r <= '0;
       fresh_r <= 1'b0;
       done_r <= 1'b0;
@@ -201,7 +229,10 @@ module ozk_seq_ilc
       done_r <= done_nxt;
       fail_r <= fail_nxt;
       err_r <= err_nxt;
-      if (state_r == IT_IDLE && i_start) iterations_r <= i_iterations;
+      if (state_r == IT_IDLE && i_start) begin
+        iterations_r <= i_iterations;
+        estimate_r   <= i_estimate;
+      end
       if (o_play_start || (o_pass_start && o_pass_kind == PASS_UPDATE)) begin
         fresh_r <= 1'b0;
       end else if (i_play_new) begin
@@ -219,14 +250,25 @@ module ozk_seq_ilc
   // u* is the buffer the last update pass wrote
   assign o_last_buffer = iteration_r[0] ? CAP_MEM_PLAY1 : CAP_MEM_PLAY0;
 
+  phase_e phase;
+  phase_e fail_phase_r;
+
   always_comb begin
     case (state_r)
-      IT_INIT, IT_INIT_RUN: o_phase = PHASE_INIT;
-      IT_PLAY, IT_SETTLE: o_phase = PHASE_SETTLE;
-      IT_CAP, IT_CAP_RUN: o_phase = PHASE_CAPTURE;
-      default: o_phase = PHASE_UPDATE;
+      IT_INIT, IT_INIT_RUN: phase = PHASE_INIT;
+      IT_PLAY, IT_SETTLE: phase = PHASE_SETTLE;
+      IT_CAP, IT_CAP_RUN: phase = PHASE_CAPTURE;
+      IT_ALIGN, IT_ALIGN_RUN: phase = PHASE_ALIGN;
+      default: phase = PHASE_UPDATE;
     endcase
   end
+
+  // the failure is reported from idle, with the phase it happened in
+  always_ff @(posedge i_clk) begin
+    if (fail_nxt) fail_phase_r <= phase;
+  end
+
+  assign o_phase = state_r == IT_IDLE && fail_r ? fail_phase_r : phase;
 
 `ifndef SYNTHESIS
   a_start_idle :
@@ -234,6 +276,10 @@ module ozk_seq_ilc
 
   a_capture_in_bypass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cap_start |-> i_bypass_reached);
+
+  a_align_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_align_start |-> estimate_r && iteration_r == ILC_ITER_W'(1));
 
   a_iteration_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -33,14 +33,15 @@ reg(G,0x030,"ILC_CTRL","ILC control, latched at job start.",[
  (3,0,"ITERATIONS","RW","8","Iterations K, 1 to 15."),
  (4,4,"GAIN_LAW","RW","0","0 linear law, 1 instantaneous-gain law."),
  (5,5,"AUTO_STEP","RW","0","1 sets the step to 2/(Jmin+Jmax) from the measured gains."),
+ (6,6,"ALIGN_FIXED","RW","0","1 makes IDENTIFY use the programmed CH_ALIGN_* values, 0 makes it estimate the alignment."),
  (10,8,"LOG2_L","RW","4","Repetitions averaged per capture, L = 2^LOG2_L, 0 to 6."),
  (15,12,"LOG2_N","RW","13","Capture length, N = 2^LOG2_N samples, 10 to 13.")])
 reg(G,0x034,"ILC_STEP","Learning step of the linear law.",[
- (15,0,"STEP","RW","0x2000","Step gamma, unsigned Q2.14.")])
-reg(G,0x038,"ILC_RHO","Instantaneous-gain law factor.",[
- (15,0,"RHO","RW","0x4000","Factor rho, unsigned Q2.14.")])
+ (15,0,"STEP","RW","0x2000","Step beta of the instantaneous-gain law, unsigned Q3.13.")])
+reg(G,0x038,"ILC_RHO","Divergence factor.",[
+ (15,0,"RHO","RW","0x1000","Divergence factor rho, unsigned Q4.12.")])
 reg(G,0x03C,"ILC_INIT_GAIN","Initial input scale.",[
- (15,0,"INIT_GAIN","RW","0x4000","1/gavg for u1 = yd/gavg, unsigned Q2.14.")])
+ (15,0,"INIT_GAIN","RW","0x2000","1/gavg for u1 = yd/gavg, unsigned Q3.13.")])
 reg(G,0x040,"ILC_AMP_THRESHOLD","Amplitude threshold of the gain law and of Small-cell tracking.",[
  (15,0,"THRESHOLD","RW","0x0400","Magnitude, LSB of a sample.")])
 reg(G,0x044,"ILC_PA_MAX","Largest PA input magnitude played.",[
@@ -60,6 +61,9 @@ reg(G,0x064,"CAP_SLIP_COHERENCE","Coherence threshold of the slip check.",[
 reg(G,0x068,"CAP_WINDOW_PAGE","Capture window page.",[
  (2,0,"MEM","RW","0","Memory shown in the capture window (cap_mem_e): 0 REF, 1 PLAY0, 2 PLAY1, 3 OBS0, 4 OBS1."),
  (8,8,"PAGE","RW","0","Sample index bit 12 of the window.")])
+reg(G,0x06C,"CAP_SEARCH_WINDOW","Delay search window of the alignment estimate.",[
+ (9,0,"START","RW","1","First lag searched."),
+ (24,16,"LAGS","RW","128","Number of lags searched, 1 to 256.")])
 reg(G,0x070,"SOLVER_LOADING","Diagonal loading of the solver.",[
  (31,0,"LOADING","RW","0x358637BD","FP32, default 1.0e-6.")])
 reg(G,0x074,"SOLVER_COND_LIMIT","Condition limit of the solver.",[
@@ -119,7 +123,7 @@ reg(C,0x14,"CH_LUT_SAT_COUNT","LUT entries saturated by the LUT generator or bin
  (31,0,"COUNT","WC","0","Saturating count.")])
 reg(C,0x20,"CH_ALIGN_DELAY","Integer loop delay.",[
  (9,0,"DELAY","RW","0","Delay in samples."),
- (31,31,"KNOWN","RW","0","Alignment is known. A job without it runs the delay search.")])
+ (31,31,"KNOWN","RW","0","Alignment is known. IDENTIFY measures it unless ILC_CTRL.ALIGN_FIXED is set.")])
 reg(C,0x24,"CH_ALIGN_FRAC","Fractional loop delay.",[
  (15,0,"FRAC","RW","0","Fraction of a sample, unsigned Q0.16.")])
 reg(C,0x28,"CH_ALIGN_GAIN_I","Observation gain, real part.",[
@@ -127,7 +131,7 @@ reg(C,0x28,"CH_ALIGN_GAIN_I","Observation gain, real part.",[
 reg(C,0x2C,"CH_ALIGN_GAIN_Q","Observation gain, imaginary part.",[
  (23,0,"GAIN_Q","RW","0","Signed, in the observation unit format.")])
 reg(C,0x30,"CH_ALIGN_STEP","Learning step measured for the chain.",[
- (15,0,"STEP","RW","0","Unsigned Q2.14, as ILC_STEP.")])
+ (15,0,"STEP","RW","0","Linear-law step gamma, unsigned Q3.13.")])
 reg(C,0x40,"CH_NMSE_LIVE_ERR","Error norm of the live set.",[(31,0,"NORM","RO","0","FP32.")])
 reg(C,0x44,"CH_NMSE_LIVE_REF","Reference norm of the live set.",[(31,0,"NORM","RO","0","FP32.")])
 reg(C,0x48,"CH_NMSE_CAND_ERR","Error norm of the candidate.",[(31,0,"NORM","RO","0","FP32.")])

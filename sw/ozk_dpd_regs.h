@@ -38,6 +38,7 @@
 #define OZK_REG_CAP_BLANK_THRESHOLD              0x0060u
 #define OZK_REG_CAP_SLIP_COHERENCE               0x0064u
 #define OZK_REG_CAP_WINDOW_PAGE                  0x0068u
+#define OZK_REG_CAP_SEARCH_WINDOW                0x006Cu
 #define OZK_REG_SOLVER_LOADING                   0x0070u
 #define OZK_REG_SOLVER_COND_LIMIT                0x0074u
 #define OZK_REG_SOLVER_NORM_LIMIT                0x0078u
@@ -103,6 +104,8 @@
 #define OZK_ILC_CTRL_GAIN_LAW_MASK               0x00000010u
 #define OZK_ILC_CTRL_AUTO_STEP_SHIFT             5u
 #define OZK_ILC_CTRL_AUTO_STEP_MASK              0x00000020u
+#define OZK_ILC_CTRL_ALIGN_FIXED_SHIFT           6u
+#define OZK_ILC_CTRL_ALIGN_FIXED_MASK            0x00000040u
 #define OZK_ILC_CTRL_LOG2_L_SHIFT                8u
 #define OZK_ILC_CTRL_LOG2_L_MASK                 0x00000700u
 #define OZK_ILC_CTRL_LOG2_N_SHIFT                12u
@@ -149,6 +152,12 @@
 #define OZK_CAP_WINDOW_PAGE_MEM_MASK             0x00000007u
 #define OZK_CAP_WINDOW_PAGE_PAGE_SHIFT           8u
 #define OZK_CAP_WINDOW_PAGE_PAGE_MASK            0x00000100u
+
+/* CAP_SEARCH_WINDOW */
+#define OZK_CAP_SEARCH_WINDOW_START_SHIFT        0u
+#define OZK_CAP_SEARCH_WINDOW_START_MASK         0x000003FFu
+#define OZK_CAP_SEARCH_WINDOW_LAGS_SHIFT         16u
+#define OZK_CAP_SEARCH_WINDOW_LAGS_MASK          0x01FF0000u
 
 /* MARGIN */
 #define OZK_MARGIN_MARGIN_SHIFT                  0u

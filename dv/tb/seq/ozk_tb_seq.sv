@@ -35,6 +35,12 @@ module ozk_tb_seq
   localparam logic [31:0] VERIFY_MARGIN = 32'h0200;
   localparam logic [31:0] DEFAULT_MARGIN = 32'h1425;
 
+  // alignment estimate: ILC_CTRL.ALIGN_FIXED and a search window around the plant delay
+  localparam int ALIGN_FIXED_BIT = 6;
+  localparam int SEARCH_MARGIN = 8;
+  localparam int SEARCH_LAGS = 16;
+  localparam int ALIGN_KNOWN_BIT = 31;
+
   // run settings, overridden by plusargs
   int loop_delay;
   real compression;
@@ -345,6 +351,50 @@ module ozk_tb_seq
   endfunction
 
   string summary;
+  logic [31:0] ilc_ctrl;
+
+  // alignment starts and the step expected from the measured gain extremes
+  localparam int AUTO_STEP_BIT = 5;
+  localparam longint STEP_NUMERATOR = 64'd1 << 26;
+  localparam longint STEP_LIMIT = 65535;
+  int align_starts;
+  longint expected_step;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      align_starts  <= 0;
+      expected_step <= -1;
+    end else begin
+      if (u_dut.align_start) align_starts <= align_starts + 1;
+      if (u_dut.gain_extremes_valid) begin
+        if (longint'(u_dut.jmin) + longint'(u_dut.jmax) == 0) begin
+          expected_step <= STEP_LIMIT;
+        end else begin
+          expected_step <= STEP_NUMERATOR / (longint'(u_dut.jmin) + longint'(u_dut.jmax)) >
+              STEP_LIMIT ? STEP_LIMIT :
+              STEP_NUMERATOR / (longint'(u_dut.jmin) + longint'(u_dut.jmax));
+        end
+      end
+    end
+  end
+
+  // the plant's alignment programmed as known, with ALIGN_FIXED chosen
+  task automatic program_alignment(input logic fixed);
+    write_reg(REG_ILC_CTRL, ilc_ctrl | (32'(fixed) << ALIGN_FIXED_BIT));
+    write_reg(chain_reg(CHAIN, CH_ALIGN_DELAY), 32'(loop_delay) | (32'd1 << ALIGN_KNOWN_BIT));
+    write_reg(chain_reg(CHAIN, CH_ALIGN_FRAC), 32'd0);
+    write_reg(chain_reg(CHAIN, CH_ALIGN_GAIN_I), 32'(GAIN_ONE));
+    write_reg(chain_reg(CHAIN, CH_ALIGN_GAIN_Q), 32'd0);
+    write_reg(chain_reg(CHAIN, CH_ALIGN_STEP), 32'(GAMMA_ONE));
+  endtask
+
+  task automatic read_alignment(output logic [31:0] words[5]);
+    read_reg(chain_reg(CHAIN, CH_ALIGN_DELAY), words[0]);
+    read_reg(chain_reg(CHAIN, CH_ALIGN_FRAC), words[1]);
+    read_reg(chain_reg(CHAIN, CH_ALIGN_GAIN_I), words[2]);
+    read_reg(chain_reg(CHAIN, CH_ALIGN_GAIN_Q), words[3]);
+    read_reg(chain_reg(CHAIN, CH_ALIGN_STEP), words[4]);
+  endtask
 
   // REF_CAPTURE, IDENTIFY, MONITOR, TRACK and an ABORT on the Macro datapath
   task automatic macro_sequence();
@@ -361,6 +411,17 @@ module ozk_tb_seq
     logic [31:0] value;
     logic shadow;
     logic [31:0] nodes[LUT_NODES];
+    logic [31:0] aligned[5];
+    logic [31:0] programmed[5];
+    real estimated_delay;
+    int starts_before;
+    logic [31:0] log_word;
+
+    // The first identification estimates the alignment itself, starting from
+    // registers that hold no alignment.
+    write_reg(REG_ILC_CTRL, ilc_ctrl | (32'd1 << AUTO_STEP_BIT));
+    write_reg(chain_reg(CHAIN, CH_ALIGN_DELAY), 32'd0);
+    write_reg(REG_CAP_SEARCH_WINDOW, 32'(loop_delay - SEARCH_MARGIN) | (32'(SEARCH_LAGS) << 16));
 
     // reference, then identification on it
     run_job(JOB_REF_CAPTURE, 1'b0, status, clocks);
@@ -374,6 +435,21 @@ module ozk_tb_seq
     if (status[20:16] != 5'd0) failures++;
     check_log(ERR_NONE, "IDENTIFY");
     check_live("IDENTIFY", live);
+    read_alignment(aligned);
+    estimated_delay = real'(aligned[0][ALIGN_DELAY_W-1:0]) + real'(aligned[1][ALIGN_FRAC_W-1:0]) /
+        65536.0;
+    $display("seq_smoke: estimated alignment delay %.4f, c = (%0d, %0d), step %0d",
+             estimated_delay, $signed(aligned[2][ALIGN_GAIN_W-1:0]),
+             $signed(aligned[3][ALIGN_GAIN_W-1:0]), aligned[4][STEP_W-1:0]);
+    if (!aligned[0][ALIGN_KNOWN_BIT] || int'(aligned[0][ALIGN_DELAY_W-1:0]) != loop_delay) begin
+      $display("seq_smoke: estimated delay word 0x%08h, plant delay %0d", aligned[0], loop_delay);
+      failures++;
+    end
+    if (align_starts != 1 || longint'(aligned[4][STEP_W-1:0]) != expected_step) begin
+      $display("seq_smoke: %0d alignment starts, step %0d, expected %0d", align_starts,
+               aligned[4][STEP_W-1:0], expected_step);
+      failures++;
+    end
     read_nmse(1'b0, live_db);
     read_nmse(1'b1, cand_db);
     if (!(cand_db < live_db - 1.0)) begin
@@ -436,6 +512,33 @@ module ozk_tb_seq
       failures++;
     end
 
+    // ALIGN_FIXED keeps the programmed alignment, and refuses a job without one
+    write_reg(REG_ILC_CTRL, ilc_ctrl | (32'd1 << ALIGN_FIXED_BIT));
+    write_reg(chain_reg(CHAIN, CH_ALIGN_DELAY), 32'(loop_delay));
+    run_job(JOB_IDENTIFY, 1'b1, status, clocks);
+    $display("seq_smoke: fixed IDENTIFY without alignment result %0d", status[20:16]);
+    if (status[20:16] != 5'(ERR_NO_ALIGNMENT)) failures++;
+    check_log(ERR_NO_ALIGNMENT, "fixed IDENTIFY");
+
+    program_alignment(1'b1);
+    read_alignment(programmed);
+    starts_before = align_starts;
+    run_job(JOB_IDENTIFY, 1'b1, status, clocks);
+    read_alignment(aligned);
+    $display("seq_smoke: fixed IDENTIFY result %0d in %0d clocks", status[20:16], clocks);
+    if (status[20:16] == 5'(ERR_NOT_BETTER)) begin
+      check_log(ERR_NOT_BETTER, "fixed IDENTIFY");
+    end else begin
+      if (status[20:16] != 5'd0) failures++;
+      check_log(ERR_NONE, "fixed IDENTIFY");
+    end
+    check_live("fixed IDENTIFY", live);
+    if (aligned != programmed || align_starts != starts_before) begin
+      $display("seq_smoke: fixed IDENTIFY changed the alignment registers or started %0d estimates",
+               align_starts - starts_before);
+      failures++;
+    end
+
     // abort in the middle of the iterations
     live_before = live;
     write_reg(REG_JOB_CMD, 32'(JOB_IDENTIFY) | (32'(CHAIN) << 4));
@@ -451,9 +554,51 @@ module ozk_tb_seq
       failures++;
     end
 
+    // The plant delay sits on the lower guard lag, so the estimate must fail
+    // and leave the alignment unknown.
+    live_before = live;
+    write_reg(REG_ILC_CTRL, ilc_ctrl);
+    write_reg(REG_CAP_SEARCH_WINDOW, 32'(loop_delay + 1) | (32'(SEARCH_LAGS) << 16));
+    run_job(JOB_IDENTIFY, 1'b1, status, clocks);
+    read_alignment(aligned);
+    $display("seq_smoke: IDENTIFY with the delay outside the window result %0d, delay word 0x%08h",
+             status[20:16], aligned[0]);
+    if (status[20:16] != 5'(ERR_OUT_OF_WINDOW) || aligned[0][ALIGN_KNOWN_BIT]) failures++;
+    read_reg(REG_LOG_STATUS, value);
+    read_reg(REG_LOG_DATA, log_word);
+    if (value[4:0] != 5'd1 || log_word[4:0] != 5'(ERR_OUT_OF_WINDOW) ||
+        log_word[15:12] != 4'(PHASE_ALIGN)) begin
+      $display("seq_smoke: failed estimate left %0d log entries, first 0x%08h", value[4:0],
+               log_word);
+      failures++;
+    end
+    check_live("IDENTIFY outside the window", live);
+    if (live != live_before) begin
+      $display("seq_smoke: failed estimate changed the live bank");
+      failures++;
+    end
+
+    // abort while the estimate runs
+    write_reg(REG_CAP_SEARCH_WINDOW, 32'(loop_delay - SEARCH_MARGIN) | (32'(SEARCH_LAGS) << 16));
+    write_reg(REG_JOB_CMD, 32'(JOB_IDENTIFY) | (32'(CHAIN) << 4) | (32'd1 << 8));
+    wait (u_dut.align_busy);
+    write_reg(REG_JOB_CMD, 32'(JOB_ABORT));
+    wait_job(status, clocks);
+    $display("seq_smoke: ABORT during the estimate result %0d after %0d clocks", status[20:16],
+             clocks);
+    if (status[20:16] != 5'(ERR_ABORTED) || u_dut.align_busy) failures++;
+    check_log(ERR_ABORTED, "ABORT during the estimate");
+    check_live("ABORT during the estimate", live);
+    if (live != live_before) begin
+      $display("seq_smoke: ABORT during the estimate changed the live bank");
+      failures++;
+    end
+
     summary = $sformatf(
-        "IDENTIFY committed in %0d clocks, NMSE bypass %.1f dB, candidate %.1f dB, monitor %.1f dB, track %.1f dB, verify %.1f dB, abort after %0d clocks",
+        "IDENTIFY committed in %0d clocks with delay %.4f estimated (plant %0d), NMSE bypass %.1f dB, candidate %.1f dB, monitor %.1f dB, track %.1f dB, verify %.1f dB, abort after %0d clocks",
         identify_clocks,
+        estimated_delay,
+        loop_delay,
         live_db,
         cand_db,
         monitor_db,
@@ -511,13 +656,9 @@ module ozk_tb_seq
 
     // configuration
     write_reg(REG_IRQ_ENABLE, 32'hF);
-    write_reg(REG_ILC_CTRL, 32'(iterations) | (32'(log2_l) << 8) | (32'(log2_n) << 12));
+    ilc_ctrl = 32'(iterations) | (32'(log2_l) << 8) | (32'(log2_n) << 12);
     write_reg(REG_ILC_INIT_GAIN, 32'(GAMMA_ONE));
-    write_reg(chain_reg(CHAIN, CH_ALIGN_DELAY), 32'(loop_delay) | (32'd1 << 31));
-    write_reg(chain_reg(CHAIN, CH_ALIGN_FRAC), 32'd0);
-    write_reg(chain_reg(CHAIN, CH_ALIGN_GAIN_I), 32'(GAIN_ONE));
-    write_reg(chain_reg(CHAIN, CH_ALIGN_GAIN_Q), 32'd0);
-    write_reg(chain_reg(CHAIN, CH_ALIGN_STEP), 32'(GAMMA_ONE));
+    program_alignment(1'b0);
     for (int power = 0; power < 3; power++) begin
       write_reg(chain_reg(CHAIN, CH_COEFF_MAP + 8'(4 * power)), 32'h80 | (32'(power) << 4));
     end
