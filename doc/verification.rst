@@ -537,7 +537,7 @@ kept in ``dv/tests/cases`` (``make identify-cases`` rewrites them).
 Setting                    Value
 =========================  ==================================================
 PA                         plant default with memory, or its static part only
-                           (memoryless, divergence test)
+                           with a gain of 1.6 (divergence test)
 ORx delay and fraction     40 samples (41 for odd D), 0.3 sample
 ORx gain and phase         0.9, 30 degrees
 ORx SNR                    40 dB, 60 dB in the divergence test
@@ -545,6 +545,8 @@ CAP_SETTLE                 256 clocks
 ILC_INIT_GAIN              1/1.0727, the PA's small-signal gain
 ILC_STEP (beta), ILC_RHO   0.75, 1.0
 SOLVER_LOADING             1e-5
+SOLVER_NORM_LIMIT          64 (default) in the tests of the fit and the clock
+                           count, 1024 in the others
 branches k = 0 to 11       delay ``k mod 4``, lag ``k div 4``
 coefficients 0 to 11       branch ``j div 3`` at power ``j mod 3``
 coefficients 12 to 27      branch ``4 + (j-12) div 2`` at power 1 or 2
@@ -557,13 +559,17 @@ this basis without column scaling is 3e6 at 1e-6, above the default limit of
 of closed-loop NMSE (-60 dB instead of -61 dB).
 
 The alignment registers are written from the plant with ``KNOWN`` set. The
-integer delay is ``D = 2 ACT_LATENCY + 40``, the playback index of a pair
-entering the actuator against the index of the ORx sample of the same PA
-output. The gain is ``c = 1/(0.9 e^(j30))``, so the learning target is a PA
+playback index is taken at the actuator input stage, one clock after the
+chain port, so the integer delay is ``D = 2 (ACT_LATENCY - 1) + 40 = 94``.
+The averaged-capture test confirms it, because the model's delay search on
+the captured OBS finds 94.39 (the 0.3 sample of the ORx plus the group delay
+of the PA filters). The gain is ``c = 1/(0.9 e^(j30))``, so the learning target is a PA
 output equal to yd. The step gamma (``CH_ALIGN_STEP``) is given as a
 multiple of Jmax, the largest ``|y|/|u|`` over samples at or above the
 amplitude threshold in iteration 1, which the case generator computes on
-the Python mirror of the plant (1.318 with memory, 1.000 without, N = 2,048).
+the Python mirror of the plant (1.318 with memory, N = 2,048). The
+memoryless PA of the divergence test has Jmax = 1.6, its gain, so that
+5/Jmax fits the Q2.14 step register.
 Step, rho and initial gain are written as unsigned Q2.14 as the register
 map gives them. Registers start at zero in these runs, because random
 initial state is the subject of the reset tests.
@@ -584,7 +590,7 @@ identify_linear        IDENTIFY with the linear law, N = 2,048, L = 8, K = 6, ga
                        the plant's true delay (the forward latency) must be -40 dB or better,
                        and the best lag must be zero. ACLR at +-100 MHz is printed.
 identify_gain          The same with the instantaneous-gain law (beta = 0.75).
-identify_bitexact      IDENTIFY with N = 2,048, L = 8, K = 2. The shadow LUTs are read through
+identify_bitexact      IDENTIFY with N = 2,048, L = 8, K = 6. The shadow LUTs are read through
                        the LUT window during the verification capture and must equal the
                        model's LUT generator applied to the committed theta. Traffic after
                        the commit must equal the bit-exact actuator model with those LUTs on
@@ -597,19 +603,20 @@ identify_selection     The first IDENTIFY after reset, as above. Every DAC pair 
                        repetition start) and no bypass pair follows it. At most 8 pairs of
                        neither kind are allowed at the return to traffic, where the tap line
                        still holds playback samples.
-identify_rollback      IDENTIFY to a commit, then IDENTIFY with MARGIN = 0xFFFF. The second job
-                       must end with ERR_NOT_BETTER and JOB_ERROR, log ERR_NOT_BETTER in
+identify_rollback      IDENTIFY to a commit (L = 2, K = 6), then IDENTIFY with MARGIN = 0xFFFF.
+                       The second job must end with ERR_NOT_BETTER and JOB_ERROR, log
+                       ERR_NOT_BETTER in
                        PHASE_DECIDE, leave bank 0 live and committed with its theta unchanged,
                        and leave one period of traffic output bit for bit as before.
-identify_diverge       Memoryless PA, 60 dB SNR, N = 2,048, L = 4, K = 5, MARGIN of 0 dB, three
-                       jobs with gamma = 1.5, 3 and 5 over Jmax. A rerun of the update pass
+identify_diverge       Memoryless PA of gain 1.6, 60 dB SNR, N = 2,048, L = 4, K = 5, MARGIN of
+                       0 dB, three jobs with gamma = 1.5, 3 and 5 over Jmax. A rerun of the update pass
                        shows as a PHASE_UPDATE lasting more than 3N/4 + 100 clocks in one
                        iteration. 1.5/Jmax must run no rerun and 3/Jmax exactly one, both end
                        without ERR_DIVERGED and with a candidate NMSE below -35 dB. 5/Jmax
                        must end with ERR_DIVERGED logged and the live set and its theta
                        unchanged.
-identify_abort         A reference IDENTIFY (N = 2,048, L = 1, K = 2) records the phases it
-                       passes through. ABORT is then written in each of them in turn. Each
+identify_abort         A reference IDENTIFY (N = 2,048, L = 1, K = 4, MARGIN of 0 dB) records
+                       the phases it passes through. ABORT is then written in each of them in turn. Each
                        job must end with ERR_ABORTED and JOB_ERROR, with bank 0 live and
                        committed, its theta unchanged and the traffic output as before. Then
                        a MONITOR written during a capture must answer PSLVERR and log
@@ -623,7 +630,7 @@ identify_abort         A reference IDENTIFY (N = 2,048, L = 1, K = 2) records th
                        meet a job that has already finished, so there only the end state
                        (trial idle, no job owning the chain) is checked.
 identify_average       Two IDENTIFY jobs with N = 2,048, L = 4, K = 1, aborted in PHASE_TRIAL so
-                       that OBS keeps the baseline capture, with D even (96) and odd (97). In
+                       that OBS keeps the baseline capture, with D even (94) and odd (95). In
                        the second, overrange is forced on the ORx pair predicted to be the last
                        of repetition 1. The committed OBS bank must equal, sample by sample,
                        the sum of the first L clean repetitions of the logged ORx stream at the
@@ -634,3 +641,33 @@ identify_clocks        IDENTIFY with N = 8,192, K = 8, L = 16. It must commit, a
                        testbench's count from the JOB_CMD access to the interrupt and
                        JOB_CLOCKS must be at most 800,000.
 =====================  ========================================================================
+
+Results
+~~~~~~~
+
+The table gives two runs of the set on successive revisions of the Macro
+RTL (A, then B). The closed-loop NMSE is measured at the PA output in
+traffic after the commit.
+
+=========================================  ==============  =========================  =========================
+Figure                                     Target          A                          B
+=========================================  ==============  =========================  =========================
+identification clocks, N = 8,192, K = 8,   800,000         714,356, committed         617,076, not committed
+L = 16
+closed-loop NMSE, linear law, K = 6, L = 8  -40 dB         -25.3 dB (ACLR -36.3 dB)   ERR_NORM, no commit
+closed-loop NMSE, gain law                 -40 dB          -33.0 dB (ACLR -47.1 dB)   ERR_NORM, no commit
+candidate NMSE register against the model  0.1 dB          0.02 and 0.06 dB           not reached
+baseline NMSE register against the model   0.1 dB          0.01 dB                    11.2 dB (-7.37 against -18.59)
+actuator NMSE after commit, top level      -60 dB          -60.1 dB, bit-exact        -57.4 dB, bit-exact
+LUT read back against the LUT generator    exact           768 of 768                 768 of 768
+pairs from two selections, first job       none            none, flip at yd pair 0    none, flip at yd pair 0
+averaged OBS against the model's sum       exact           2,048 of 2,048, D = 94/95  2,048 of 2,048, D = 94/95
+rollback with MARGIN = 0xFFFF              live set kept   kept, traffic unchanged    kept, traffic unchanged
+=========================================  ==============  =========================  =========================
+
+In run A the ILC result limits the closed loop. The u* that the last update
+pass wrote gives -24.5 dB through the Python PA model (linear law), while
+the model's own ILC on the same plant and settings reaches -52 dB, and the
+committed theta reproduces u* within 0.1 dB. The divergence test sees no
+rerun at 1.5/Jmax and one at 3/Jmax, but at 5/Jmax one rerun and no abort,
+where the model aborts in iteration 3.

@@ -54,9 +54,9 @@ function automatic void build_register_table();
                32'h0000_C52A);
   add_register("ILC_STEP", REG_ILC_STEP, ACCESS_RW, 32'h0000_FFFF, 32'h0000_2000, 32'h0000_A55A,
                32'h0000_3CC3);
-  add_register("ILC_RHO", REG_ILC_RHO, ACCESS_RW, 32'h0000_FFFF, 32'h0000_4000, 32'h0000_1234,
+  add_register("ILC_RHO", REG_ILC_RHO, ACCESS_RW, 32'h0000_FFFF, 32'h0000_1000, 32'h0000_1234,
                32'h0000_FEDC);
-  add_register("ILC_INIT_GAIN", REG_ILC_INIT_GAIN, ACCESS_RW, 32'h0000_FFFF, 32'h0000_4000,
+  add_register("ILC_INIT_GAIN", REG_ILC_INIT_GAIN, ACCESS_RW, 32'h0000_FFFF, 32'h0000_2000,
                32'h0000_8001, 32'h0000_7FFE);
   add_register("ILC_AMP_THRESHOLD", REG_ILC_AMP_THRESHOLD, ACCESS_RW, 32'h0000_FFFF, 32'h0000_0400,
                32'h0000_0F0F, 32'h0000_F0F0);

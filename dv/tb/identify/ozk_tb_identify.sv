@@ -1,0 +1,245 @@
+module ozk_tb_identify
+  import ozk_pkg::*;
+  import ozk_plant_pkg::*;
+  import ozk_tb_pkg::*;
+;
+
+  localparam int CHAINS = MACRO_CHAINS;
+  localparam int ORX_WIDTH = MACRO_ORX_WIDTH;
+  localparam int BRANCHES = MACRO_BRANCHES;
+
+  // 307.2 MHz
+  localparam real CLOCK_PERIOD_NS = 1000.0 / 307.2;
+
+  // step and init gain registers are unsigned Q3.13, rho is unsigned Q4.12
+  localparam real STEP_ONE = 8192.0;
+  localparam real RHO_ONE = 4096.0;
+  localparam real GAIN_ONE = 262144.0;
+  localparam int MARGIN_ONE = 4096;
+  localparam real DIVERGE_PA_GAIN = 1.6;
+
+  // Loading of 1e-5 keeps the pivot-ratio estimate of the unscaled test
+  // basis near 5e5, below the default limit, at a cost of 1 dB of fit.
+  localparam logic [31:0] SOLVER_LOADING = 32'h3727_C5AC;
+
+  logic clk;
+  logic rst_n;
+  longint unsigned cycle;
+
+  logic [CHAINS-1:0] tx_valid;
+  logic [CHAINS-1:0] tx_slot;
+  pair_t [CHAINS-1:0] tx_pair;
+  logic [CHAINS-1:0] dac_valid;
+  pair_t [CHAINS-1:0] dac_pair;
+  logic orx_valid;
+  logic [4*ORX_WIDTH-1:0] orx_pair;
+  logic [1:0] plant_over;
+  logic [1:0] inject_over;
+  logic [1:0] orx_over;
+  logic [1:0] orx_sel;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [15:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+
+  initial clk = 1'b0;
+  always #(CLOCK_PERIOD_NS / 2.0) clk = ~clk;
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // overrange can be forced on single ORx pairs
+  initial inject_over = '0;
+  assign orx_over = plant_over | inject_over;
+
+  ozk_dpd_macro u_dut (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_tx_valid(tx_valid),
+      .i_tx_slot(tx_slot),
+      .i_tx_pair(tx_pair),
+      .o_dac_valid(dac_valid),
+      .o_dac_pair(dac_pair),
+      .i_orx_valid(orx_valid),
+      .i_orx_pair(orx_pair),
+      .i_orx_over(orx_over),
+      .o_orx_sel(orx_sel),
+      .i_psel(psel),
+      .i_penable(penable),
+      .i_pwrite(pwrite),
+      .i_paddr(paddr),
+      .i_pwdata(pwdata),
+      .i_pstrb(pstrb),
+      .i_pprot(pprot),
+      .o_prdata(prdata),
+      .o_pready(pready),
+      .o_pslverr(pslverr),
+      .o_irq(irq)
+  );
+
+  ozk_tb_apb_master u_apb (
+      .i_clk(clk),
+      .i_cycle(cycle),
+      .o_psel(psel),
+      .o_penable(penable),
+      .o_pwrite(pwrite),
+      .o_paddr(paddr),
+      .o_pwdata(pwdata),
+      .o_pstrb(pstrb),
+      .o_pprot(pprot),
+      .i_prdata(prdata),
+      .i_pready(pready),
+      .i_pslverr(pslverr)
+  );
+
+  ozk_tb_cfr_driver driver[CHAINS];
+  ozk_tb_dac_sink sink[CHAINS];
+
+  for (genvar c = 0; c < CHAINS; c++) begin : g_chain
+    ozk_tb_chain_if u_if (
+        .i_clk(clk),
+        .i_cycle(cycle)
+    );
+
+    assign tx_valid[c] = u_if.tx_valid;
+    assign tx_slot[c] = u_if.tx_slot;
+    assign tx_pair[c] = u_if.tx_pair;
+    assign u_if.dac_valid = dac_valid[c];
+    assign u_if.dac_pair = dac_pair[c];
+
+    initial begin
+      driver[c] = new(c, u_if);
+      sink[c] = new(c, u_if);
+      fork
+        driver[c].run();
+        sink[c].run();
+      join_none
+    end
+  end
+
+  ozk_tb_plant #(
+      .CHAINS(CHAINS),
+      .ORX_WIDTH(ORX_WIDTH)
+  ) u_plant (
+      .i_clk(clk),
+      .i_dac_pair(dac_pair),
+      .i_orx_sel(orx_sel),
+      .o_orx_valid(orx_valid),
+      .o_orx_pair(orx_pair),
+      .o_orx_over(plant_over)
+  );
+
+  // bookkeeping
+  string test_name;
+  string case_dir;
+  int errors;
+  longint unsigned max_cycles;
+  int info_fd;
+  int trace_fd;
+  int phase_fd;
+  bit tracing;
+  int chain;
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 30) $display("error: cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic int total_errors();
+    int sum;
+    sum = errors + u_apb.errors;
+    foreach (sink[c]) sum += sink[c].errors;
+    return sum;
+  endfunction
+
+  // A test with model scoring ends in DONE and leaves the verdict to the
+  // scoring script, which never passes a run that printed FAIL.
+  function automatic void finish(string figures, bit scored);
+    int count;
+    count = total_errors();
+    if (info_fd != 0) begin
+      $fwrite(info_fd, "tb_errors %0d\n", count);
+      $fclose(info_fd);
+      info_fd = 0;
+    end
+    if (trace_fd != 0) $fclose(trace_fd);
+    if (phase_fd != 0) $fclose(phase_fd);
+    trace_fd = 0;
+    phase_fd = 0;
+    if (count != 0) begin
+      $display("FAIL identify_%s: %0d errors; %s", test_name, count, figures);
+      $fatal(1, "test failed");
+    end else if (scored) begin
+      $display("DONE identify_%s: %s", test_name, figures);
+      $finish;
+    end else begin
+      $display("PASS identify_%s: %s", test_name, figures);
+      $finish;
+    end
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (cycle >= max_cycles) begin
+      $display("FAIL identify_%s: watchdog at cycle %0d", test_name, cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Per-clock trace of the chain under test. A row holds the pairs present
+  // in its cycle and the PA output of the DAC pair of the cycle before.
+  always @(negedge clk) begin
+    if (tracing && trace_fd != 0) begin
+      $fwrite(trace_fd, "%0d %0d %h %0d %h %.12e %.12e %.12e %.12e %0d %h %0d\n", cycle,
+              tx_valid[chain], tx_pair[chain], dac_valid[chain], dac_pair[chain],
+              u_plant.pa_re[chain][0], u_plant.pa_im[chain][0], u_plant.pa_re[chain][1],
+              u_plant.pa_im[chain][1], orx_valid, orx_pair, orx_over);
+    end
+  end
+
+`include "ozk_tb_identify_tasks.svh"
+`include "ozk_tb_identify_tests.svh"
+
+  initial begin
+    errors = 0;
+    info_fd = 0;
+    trace_fd = 0;
+    phase_fd = 0;
+    tracing = 1'b0;
+    chain = 0;
+    rst_n = 1'b0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "none";
+    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 400000;
+    if (!$value$plusargs("CASES=%s", case_dir)) case_dir = "dv/tests/cases";
+
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    foreach (sink[c]) sink[c].checking = 1'b1;
+
+    case (test_name)
+      "linear": test_identify(1'b0);
+      "gain": test_identify(1'b1);
+      "bitexact": test_bitexact();
+      "selection": test_selection();
+      "rollback": test_rollback();
+      "diverge": test_diverge();
+      "abort": test_abort();
+      "average": test_average();
+      "clocks": test_clocks();
+      default: begin
+        $display("FAIL identify_%s: unknown test", test_name);
+        $fatal(1, "unknown test");
+      end
+    endcase
+  end
+
+endmodule
