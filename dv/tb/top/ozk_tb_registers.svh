@@ -50,7 +50,7 @@ function automatic void build_register_table();
   add_register("JOB_CMD", REG_JOB_CMD, ACCESS_WO, 32'h0, 0);
   add_register("JOB_STATUS", REG_JOB_STATUS, ACCESS_RO, 32'h0F1F_F371, 0);
   add_register("JOB_CLOCKS", REG_JOB_CLOCKS, ACCESS_RO, 32'hFFFF_FFFF, 0);
-  add_register("ILC_CTRL", REG_ILC_CTRL, ACCESS_RW, 32'h0000_F73F, 32'h0000_D408, 32'h0000_B215,
+  add_register("ILC_CTRL", REG_ILC_CTRL, ACCESS_RW, 32'h0000_F77F, 32'h0000_D408, 32'h0000_B215,
                32'h0000_C52A);
   add_register("ILC_STEP", REG_ILC_STEP, ACCESS_RW, 32'h0000_FFFF, 32'h0000_2000, 32'h0000_A55A,
                32'h0000_3CC3);
@@ -75,6 +75,8 @@ function automatic void build_register_table();
                32'h0000_4000, 32'h0000_C3A5, 32'h0000_3C5A);
   add_register("CAP_WINDOW_PAGE", REG_CAP_WINDOW_PAGE, ACCESS_RW, 32'h0000_0107, 0, 32'h0000_0103,
                32'h0000_0004);
+  add_register("CAP_SEARCH_WINDOW", REG_CAP_SEARCH_WINDOW, ACCESS_RW, 32'h01FF_03FF,
+               32'h0080_0001, 32'h0040_0123, 32'h0020_0010);
   add_register("SOLVER_LOADING", REG_SOLVER_LOADING, ACCESS_RW, 32'hFFFF_FFFF, 32'h3586_37BD,
                32'h3F80_0000, 32'h4049_0FDB);
   add_register("SOLVER_COND_LIMIT", REG_SOLVER_COND_LIMIT, ACCESS_RW, 32'hFFFF_FFFF, 32'h4974_2400,
@@ -142,7 +144,6 @@ function automatic void unmapped_addresses(ref logic [15:0] addresses[$]);
       16'h0018,
       16'h002C,
       16'h0048,
-      16'h006C,
       16'h0094,
       16'h00A8,
       16'h00FC,
