@@ -42,12 +42,34 @@ Features not yet built
      - The column shift is fixed at 2^p, with no register. Columns saturate
        for signals with peaks above about 0.7 of full scale, which the
        correlator counts.
-   * - Top-level tests of alignment, capture checks and the corner cases
+   * - Top-level tests of the corner cases, tracking and the 20 dB SNR target
      - The estimators and checks pass their unit tests (``make
-       test-observation_unit test-observation_align``). The corner cases of
-       the requirements, the closed-loop targets at 40 dB and 20 dB
-       observation SNR, and the tracking tests are not yet run at the top
-       level.
+       test-observation_unit test-observation_align``) and IDENTIFY runs the
+       estimate at the top level, but the identification tests program the
+       alignment from the plant. The corner cases of the requirements, the
+       20 dB observation SNR case with L = 64, tracking through PA drift and
+       the second design-review cases have no top-level test yet.
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Reason and state
+   * - ``identify_linear``
+     - The identification commits and the closed loop reaches -56.0 dB, but
+       the candidate NMSE register (-48.88 dB) differs from the model's
+       NMSE of the same capture (-48.98 dB) by just over the test's 0.1 dB
+       tolerance. The model aligns the capture with its own fractional-delay
+       filter, not the RTL's Farrow taps.
+   * - ``identify_abort``
+     - ABORT in every phase and the busy refusal pass, but in the ownership
+       sequence an APB LUT write answers PSLVERR where the test expects it
+       to be accepted, and a loaded LUT node changes after a timer job and a
+       commanded TRACK. Not yet analysed.
 
 Checks that fail or do not run
 ------------------------------

@@ -645,29 +645,34 @@ identify_clocks        IDENTIFY with N = 8,192, K = 8, L = 16. It must commit, a
 Results
 ~~~~~~~
 
-The table gives two runs of the set on successive revisions of the Macro
-RTL (A, then B). The closed-loop NMSE is measured at the PA output in
-traffic after the commit.
+The table gives the results of ``make test`` on the Macro build with the
+register formats of the register map (step and init gain Q3.13, rho Q4.12).
+The closed-loop NMSE is measured at the PA output in traffic after the
+commit, against the desired signal at the plant's true delay.
 
-=========================================  ==============  =========================  =========================
-Figure                                     Target          A                          B
-=========================================  ==============  =========================  =========================
-identification clocks, N = 8,192, K = 8,   800,000         714,356, committed         617,076, not committed
-L = 16
-closed-loop NMSE, linear law, K = 6, L = 8  -40 dB         -25.3 dB (ACLR -36.3 dB)   ERR_NORM, no commit
-closed-loop NMSE, gain law                 -40 dB          -33.0 dB (ACLR -47.1 dB)   ERR_NORM, no commit
-candidate NMSE register against the model  0.1 dB          0.02 and 0.06 dB           not reached
-baseline NMSE register against the model   0.1 dB          0.01 dB                    11.2 dB (-7.37 against -18.59)
-actuator NMSE after commit, top level      -60 dB          -60.1 dB, bit-exact        -57.4 dB, bit-exact
-LUT read back against the LUT generator    exact           768 of 768                 768 of 768
-pairs from two selections, first job       none            none, flip at yd pair 0    none, flip at yd pair 0
-averaged OBS against the model's sum       exact           2,048 of 2,048, D = 94/95  2,048 of 2,048, D = 94/95
-rollback with MARGIN = 0xFFFF              live set kept   kept, traffic unchanged    kept, traffic unchanged
-=========================================  ==============  =========================  =========================
+==========================================  ==============  =========================================
+Figure                                      Target          Measured
+==========================================  ==============  =========================================
+identification clocks, N = 8,192, K = 8,    800,000         718,548 (JOB_CLOCKS 718,547), committed
+L = 16 (``make test-identify_clocks``)
+closed-loop NMSE, linear law, K = 6, L = 8  -40 dB          -56.0 dB, ACLR -63.4 dB
+at 40 dB ORx SNR (``identify_linear``)
+closed-loop NMSE, gain law, same settings   -40 dB          -56.3 dB, ACLR -63.8 dB
+(``identify_gain``)
+candidate NMSE register against the model   0.1 dB          0.10 dB (linear, fails), 0.10 dB (gain)
+baseline NMSE register against the model    0.1 dB          0.00 dB
+actuator NMSE after commit, top level       -60 dB          -61.3 dB, bit-exact
+(``identify_bitexact``)
+LUT read back against the LUT generator     exact           768 of 768
+pairs from two selections, first job        none            none, flip at yd pair 0
+averaged OBS against the model's sum        exact           2,048 of 2,048, D = 94 and 95
+rollback with MARGIN = 0xFFFF               live set kept   kept, traffic unchanged
+divergence at 1.5, 3 and 5 times 1/Jmax     none, one       none; one rerun then commit or
+(``identify_diverge``)                      halving, abort  rollback; one rerun then ERR_DIVERGED
+==========================================  ==============  =========================================
 
-In run A the ILC result limits the closed loop. The u* that the last update
-pass wrote gives -24.5 dB through the Python PA model (linear law), while
-the model's own ILC on the same plant and settings reaches -52 dB, and the
-committed theta reproduces u* within 0.1 dB. The divergence test sees no
-rerun at 1.5/Jmax and one at 3/Jmax, but at 5/Jmax one rerun and no abort,
-where the model aborts in iteration 3.
+The 20 dB SNR case with L = 64 has not been run. ``identify_linear`` fails
+only on its 0.1 dB comparison of the candidate NMSE register with the
+model, which aligns the capture with its own fractional-delay filter rather
+than the RTL's Farrow taps. ``identify_abort`` fails in its ownership
+sequence (see the known issues).

@@ -78,11 +78,29 @@ OpenROAD flow scripts in `$FLOW_HOME`.
 
 ## Measured results
 
-Every figure below names the make target that measured it.
+Every figure below names the make target that measured it. Figures were
+measured on the Macro build unless the target says otherwise.
 
-| Figure | Requirement | Measured | Target |
+| Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| actuator NMSE against a double-precision model of the same LUTs | -60 dB or better | see doc/verification.rst | `make test-actuator_nmse` |
-| forward latency | at most 32 clocks | 28 clocks | `make test-actuator_bitexact` |
+| actuator NMSE against a double-precision model of the same LUTs | -60 dB or better | -64.2 dB (unit), -61.3 dB (top level after identification) | `test-actuator_nmse`, `test-identify_bitexact` |
+| forward latency | at most 32 clocks | 28 clocks in every chain and mode | `test-actuator_bitexact`, `test-top_bypass` |
+| closed-loop NMSE at 40 dB ORx SNR (K = 6, L = 8) | -40 dB or better | -56.0 dB linear law, -56.3 dB gain law | `test-identify_linear`, `test-identify_gain` |
+| closed-loop NMSE at 20 dB ORx SNR, L = 64 | at most 3 dB worse | not measured | none yet |
+| identification of one chain, N = 8,192, K = 8, L = 16 | at most 800,000 clocks | 718,548 clocks | `test-identify_clocks` |
+| averaging gain on noise only, L = 64 | 18.06 dB within 0.5 dB | 17.82 dB (unit level) | `test-observation_unit` |
+| fractional delay estimate over [0, 1) | within 0.005 samples | 0.0013 samples worst (unit level) | `test-observation_align` |
+| solver and LUT generator | at most 35,000 clocks | 16,043 clocks worst | `test-solver_unit` |
+| one actuator at 307.2 MHz, ASAP7 slow corner | no negative slack | +1,627.5 ps, 972,538 cells after synthesis | `synth` |
 
-Known issues are listed in doc/known_issues.rst.
+Synthesis of one actuator takes over an hour, so `make synth` is run by hand
+and not in CI. The full Macro build has not been synthesized and no layout
+has been run. The Small-cell build lints, elaborates and passes its actuator
+and sequencer tests, but its bin fitter is not yet wired in, so it cannot
+identify. Known issues are listed in doc/known_issues.rst.
+
+## Packages
+
+The reference model uses NumPy and SciPy, and the test waveforms come from
+py3gpp. All three are served by PyPI and installed by `.ci/run` at pinned
+versions.
