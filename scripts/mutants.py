@@ -523,7 +523,7 @@ def build_broken(log):
 
 def run(args):
     rows = read_table()
-    joined = read_joined()
+    joined = args.units.split(",") if args.units else read_joined()
     units = read_units()
     if not joined:
         print("mutants: no unit has joined, nothing to run")
@@ -668,6 +668,7 @@ prove_parser.add_argument("--build", default="build/infra/mutants")
 run_parser = commands.add_parser("run")
 run_parser.add_argument("--build", default="build/infra/mutants")
 run_parser.add_argument("--make", default="make")
+run_parser.add_argument("--units", default="", help="comma-separated units instead of the joined ones")
 run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
 run_parser.add_argument("--timeout", type=float, default=1800)
 run_parser.add_argument("--min-timeout", type=float, default=120)
