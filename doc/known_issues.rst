@@ -100,6 +100,18 @@ Checks that fail or do not run
        Layout of the full design is not expected to be feasible in the
        reference flow without reduced sizes.
 
+   * - Surviving mutants of the observation unit, registers and sequencer
+     - Their rows (M21 to M29) are drawn and were run once. M23 (slip
+       threshold normalization one bit off), M27 (chain DISCARD bit taken
+       without its byte strobe), M28 (sequencer decision start held high) and
+       M29 (H^H u* read from the wrong PLAY buffer) survive their unit tests,
+       so these three units' shares have not joined CI. Each needs a test
+       that catches it.
+   * - CI run time
+     - ``.ci/run`` took about 19 minutes for ``make test`` alone in a fresh
+       clone on 8 cores, against the ten-minute aim, because the two
+       top-level testbenches each take several minutes to build.
+
 Weaknesses
 ----------
 
