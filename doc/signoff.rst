@@ -224,31 +224,35 @@ any target failed.
 Results
 -------
 
+The table gives one run of ``.ci/run`` in a fresh clone on 8 cores, with a
+mutant run of other rows going on beside it.
+
 .. list-table::
    :header-rows: 1
 
    * - Target
-     - Build or design
      - Result
-     - Run time on 8 cores
+     - Run time
    * - ``make lint``
-     - Macro
-     - clean
-     - 3.5 s
-   * - ``make lint``
-     - Small-cell
-     - one Verilator ``VARHIDDEN`` warning in ``rtl/ozk_lut_branch.sv``
-     - 2.0 s
+     - both builds clean
+     - 18 s
+   * - ``make test``
+     - 35 passed, 0 failed, with ``identify_linear`` and ``identify_abort``
+       reported as listed known failures
+     - 1,114 s
    * - ``make elab``
-     - Macro
-     - clean
-     - 25.6 s
-   * - ``make elab``
-     - Small-cell
-     - clean
-     - 3.3 s
+     - both builds clean
+     - 60 s
+   * - ``make mutants``
+     - 20 rows of the actuator, bank manager, solver, LUT generator,
+       correlator and ILC engine: 17 killed, M05 and M17 waived as
+       equivalent, M18 proved equivalent by ``make mutants-eqy``
+     - 307 s
 
-The run times were taken on a loaded machine. No mutant rows have been drawn
-and no unit has joined the mutant run. ``make synth`` and ``make pnr`` have
-not been run on a project design, and coverage and formal proofs are not yet
-part of CI.
+The run is over the ten-minute aim, mostly in building the two top-level
+testbenches. The bin fitter's row joined after this run, and the rows of the
+observation unit, register block and sequencer have not joined because
+M23, M27, M28 and M29 survive their tests. ``make synth`` was run by hand on
+one actuator (see doc/actuator.rst), ``make pnr`` has not been run on a
+project design, and ``make formal`` is not yet part of CI because the
+peak-limiter proof does not close. Coverage is not measured yet.
