@@ -514,7 +514,7 @@ module ozk_obs_capture
         ST_TAIL: begin
           tail_r <= tail_r + TAIL_W'(1);
           if (mode_r == CAP_MODE_REFERENCE) begin
-            if (writes_idle) begin
+            if (completing) begin
               state_r <= ST_IDLE;
               o_done  <= 1'b1;
             end
@@ -523,7 +523,7 @@ module ozk_obs_capture
               bank_r <= !bank_r;
               zero_sum_r <= 1'b0;
               accepted_r <= accepted_next;
-              if (accepted_next == (MAX_LOG2_L + 1)'(1 << log2_l_r) || mode_r == CAP_MODE_LIVE) begin
+              if (completing) begin
                 state_r <= ST_DRAIN;
                 o_done  <= 1'b1;
               end

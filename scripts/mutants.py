@@ -484,6 +484,14 @@ def make_copy(files, destination):
         shutil.copy2(path, target)
 
 
+def write_mutated(source, target, number, new):
+    """Writes source to target with line number replaced by new, keeping its indent."""
+    lines = open(source).read().split("\n")
+    original = lines[number - 1]
+    lines[number - 1] = original[:len(original) - len(original.lstrip())] + new
+    open(target, "w").write("\n".join(lines))
+
+
 def locate(row):
     if not os.path.exists(row["file"]):
         return None
@@ -573,10 +581,7 @@ def run(args):
         log = folder + ".log"
         make_copy(files, folder)
         target = os.path.join(folder, row["file"])
-        lines = open(target).read().split("\n")
-        original = lines[row["line"] - 1]
-        lines[row["line"] - 1] = original[:len(original) - len(original.lstrip())] + row["new"]
-        open(target, "w").write("\n".join(lines))
+        write_mutated(target, target, row["line"], row["new"])
         code, elapsed = run_test(args.make, folder, row["test"], 2, limits[row["test"]], log)
         if code is None:
             status = "time-out"
@@ -631,11 +636,8 @@ def prove(args):
     if os.path.exists(folder):
         shutil.rmtree(folder)
     os.makedirs(folder)
-    lines = open(row["file"]).read().split("\n")
-    original = lines[number - 1]
-    lines[number - 1] = original[:len(original) - len(original.lstrip())] + row["new"]
     gate_file = os.path.join(folder, os.path.basename(row["file"]))
-    open(gate_file, "w").write("\n".join(lines))
+    write_mutated(row["file"], gate_file, number, row["new"])
     top = os.path.splitext(os.path.basename(row["file"]))[0]
     libraries = sorted(glob.glob(os.path.join(os.environ.get("FLOW_HOME", "/opt/orfs/flow"),
                                               "platforms/asap7/lib/NLDM/fakeram7_*.lib")))
