@@ -204,7 +204,10 @@ module ozk_tb_identify
   end
 
 `include "ozk_tb_identify_tasks.svh"
+`include "ozk_tb_align_tasks.svh"
 `include "ozk_tb_identify_tests.svh"
+`include "ozk_tb_test_align_sweep.svh"
+`include "ozk_tb_test_noise_gain.svh"
 
   initial begin
     errors = 0;
@@ -235,6 +238,8 @@ module ozk_tb_identify
       "abort": test_abort();
       "average": test_average();
       "clocks": test_clocks();
+      "align_sweep": test_align_sweep();
+      "noise_gain": test_noise_gain();
       default: begin
         $display("FAIL identify_%s: unknown test", test_name);
         $fatal(1, "unknown test");

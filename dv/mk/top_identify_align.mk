@@ -1,0 +1,36 @@
+# identification tests that leave the alignment to the estimate, on the identify build
+
+ALIGN_PLAIN := align_sweep noise_gain
+ALIGN_SCORED := 
+TESTS += $(ALIGN_PLAIN:%=identify_%) $(ALIGN_SCORED:%=identify_%)
+ALIGN_INPUTS := $(IDENTIFY_INPUTS) $(IDENTIFY_CASES)/align_truth.txt
+
+# $(1) test, $(2) folder, $(3) cycle limit; a failed run is still scored for its figures
+define align_sim
+	@rm -rf $(2) && mkdir -p $(2)
+	-cd $(2) && $(abspath $(IDENTIFY_BIN)) +TEST=$(1) +CASES=$(abspath $(IDENTIFY_CASES)) \
+	  +MAX_CYCLES=$(3) $(IDENTIFY_RUN_FLAGS) > sim.log 2>&1; grep -E '^(PASS|FAIL|DONE|error)' $(2)/sim.log
+endef
+
+# $(1) test, $(2) cycle limit
+define align_plain_rule
+.PHONY: test-identify_$(1)
+test-identify_$(1): $(IDENTIFY_BIN) $(ALIGN_INPUTS)
+	$(call align_sim,$(1),$(IDENTIFY_DIR)/$(1),$(2))
+	@grep -q '^PASS identify_$(1):' $(IDENTIFY_DIR)/$(1)/sim.log
+endef
+
+define align_scored_rule
+.PHONY: test-identify_$(1)
+test-identify_$(1): $(IDENTIFY_BIN) $(ALIGN_INPUTS)
+	$(call align_sim,$(1),$(IDENTIFY_DIR)/$(1),$(2))
+	$(PYTHON) dv/tb/identify/score_align.py $(1) $(IDENTIFY_DIR)/$(1)
+endef
+
+$(eval $(call align_plain_rule,align_sweep,600000))
+$(eval $(call align_plain_rule,noise_gain,6000000))
+
+# regenerates the committed PA delay and gain; the tests use the committed file
+.PHONY: align-truth
+align-truth:
+	$(PYTHON) $(IDENTIFY_CASES)/align_truth.py --out $(IDENTIFY_CASES)
