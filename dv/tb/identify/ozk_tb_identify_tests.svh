@@ -508,12 +508,15 @@
     finish("baseline captures with even and odd D dumped", 1'b1);
   endtask
 
-  // full-size identification from the command to its interrupt
+  // full-size identification from the command to its interrupt, alignment estimated
   task automatic test_clocks();
     err_e result;
     longint unsigned clocks;
-    bring_up(8192, 4, 8, 1'b0, 1'b1, 40.0, 40, 1.0);
-    tracing = 1'b0;
+    real error;
+    real expected;
+    real gain_miss;
+    estimate_bring_up(8192, 4, 8, 1'b1, 40.0, 43, 0.37, 0.83, -47.0);
+    write_step(chain, 1.0 / j_max);
     clear_hooks();
     start_job(JOB_IDENTIFY, chain);
     wait_job(1000000, 1'b0, result);
@@ -522,6 +525,22 @@
     if (result != ERR_NONE) fail($sformatf("IDENTIFY ended with code %0d", result));
     if (clocks > 800000) fail($sformatf("identification took %0d clocks", clocks));
     if (last_job_clocks > 800000) fail($sformatf("JOB_CLOCKS reads %0d", last_job_clocks));
-    finish($sformatf("N = 8192, K = 8, L = 16: %0d clocks from command to interrupt (JOB_CLOCKS %0d), limit 800000",
-                     clocks, last_job_clocks), 1'b0);
+
+    // estimate against the plant
+    read_estimate("");
+    expected = loop_delay(truth_tau);
+    error = delay_error(expected);
+    gain_miss = gain_error();
+    if (!estimate_known) fail("CH_ALIGN_DELAY.KNOWN clear after the estimate");
+    if ((error < 0.0 ? -error : error) > FRAC_LIMIT) begin
+      fail($sformatf("estimated delay %0d + %.5f, plant %.5f, error %.5f samples", estimate_delay,
+                     estimate_frac, expected, error));
+    end
+    if (gain_miss > GAIN_LIMIT) begin
+      fail($sformatf("estimated c %.6f, %.6f is %.3f %% from the plant's", estimate_c_re,
+                     estimate_c_im, 100.0 * gain_miss));
+    end
+    finish($sformatf("N = 8192, K = 8, L = 16: %0d clocks from command to interrupt (JOB_CLOCKS %0d), limit 800000; delay %0d + %.4f against %.4f (error %.4f), c %.3f %% from the plant",
+                     clocks, last_job_clocks, estimate_delay, estimate_frac, expected, error,
+                     100.0 * gain_miss), 1'b0);
   endtask
