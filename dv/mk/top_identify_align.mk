@@ -1,7 +1,7 @@
 # identification tests that leave the alignment to the estimate, on the identify build
 
 ALIGN_PLAIN := align_sweep noise_gain
-ALIGN_SCORED := 
+ALIGN_SCORED := align_loop40 align_loop20
 TESTS += $(ALIGN_PLAIN:%=identify_%) $(ALIGN_SCORED:%=identify_%)
 ALIGN_INPUTS := $(IDENTIFY_INPUTS) $(IDENTIFY_CASES)/align_truth.txt
 
@@ -29,6 +29,15 @@ endef
 
 $(eval $(call align_plain_rule,align_sweep,600000))
 $(eval $(call align_plain_rule,noise_gain,6000000))
+$(eval $(call align_scored_rule,align_loop40,1000000))
+
+# the 20 dB run is judged against a 40 dB run of its own
+.PHONY: test-identify_align_loop20
+test-identify_align_loop20: $(IDENTIFY_BIN) $(ALIGN_INPUTS)
+	$(call align_sim,align_loop40,$(IDENTIFY_DIR)/align_loop20_reference,1000000)
+	$(call align_sim,align_loop20,$(IDENTIFY_DIR)/align_loop20,2000000)
+	$(PYTHON) dv/tb/identify/score_align.py align_loop20 $(IDENTIFY_DIR)/align_loop20 \
+	  $(IDENTIFY_DIR)/align_loop20_reference
 
 # regenerates the committed PA delay and gain; the tests use the committed file
 .PHONY: align-truth

@@ -208,6 +208,7 @@ module ozk_tb_identify
 `include "ozk_tb_identify_tests.svh"
 `include "ozk_tb_test_align_sweep.svh"
 `include "ozk_tb_test_noise_gain.svh"
+`include "ozk_tb_test_align_loop.svh"
 
   initial begin
     errors = 0;
@@ -240,6 +241,8 @@ module ozk_tb_identify
       "clocks": test_clocks();
       "align_sweep": test_align_sweep();
       "noise_gain": test_noise_gain();
+      "align_loop40": test_align_loop(40.0, 3);
+      "align_loop20": test_align_loop(20.0, 6);
       default: begin
         $display("FAIL identify_%s: unknown test", test_name);
         $fatal(1, "unknown test");

@@ -1,0 +1,176 @@
+#!/usr/bin/env python3
+"""Scores the identification tests that estimate their own alignment."""
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+
+import score_identify as identify  # noqa: E402
+from ozk_model import adapt, metrics  # noqa: E402
+from ozk_model.constants import ACT_LATENCY  # noqa: E402
+
+ORX_FULL_SCALE = 8192
+REF_FULL_SCALE = 32768
+STEP_LSB = 1 / 8192
+GAIN_EXTREME_LSB = 1 / 4096
+AMP_THRESHOLD = 1024
+CLOSED_LOOP_TARGET_DB = -40.0
+LOW_SNR_MARGIN_DB = 3.0
+
+
+def finished(folder, name):
+    path = os.path.join(folder, "sim.log")
+    lines = open(path).read().splitlines() if os.path.exists(path) else []
+    return any(line.startswith(f"DONE {name}:") for line in lines) and not any(
+        line.startswith("FAIL") for line in lines)
+
+
+def estimate(run, prefix=""):
+    known, delay, frac, c_re, c_im, step = run.value(f"{prefix}estimate").split()
+    return {"known": int(known), "delay": int(delay), "frac": float(frac),
+            "c": complex(float(c_re), float(c_im)), "step": float(step)}
+
+
+TRUTH = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "tests", "cases", "align_truth.txt")
+
+
+def loop_gain(run):
+    """PA gain that the estimated c makes the loop's target, from the plant."""
+    for line in open(TRUTH):
+        name, memory, _, g_re, g_im = line.split()
+        if name == run.value("signal") and int(memory) == run.value("pa_memory", int):
+            return complex(float(g_re), float(g_im))
+    raise KeyError(f"no PA gain for {run.value('signal')} in {TRUTH}")
+
+
+def closed_loop(run):
+    """Closed loop against g x, g being the PA gain at the initial drive that c = 1/g normalizes."""
+    trace = identify.read_trace(run)
+    trace["pa"] = trace["pa"] / loop_gain(run)
+    return identify.closed_loop(trace, run.value("traffic_first", int), run.value("traffic_last", int))
+
+
+def best_fraction(run):
+    """Fractional delay of the PA output against g x over one period, and the NMSE once it is removed."""
+    trace = identify.read_trace(run)
+    rows = identify.rows_between(trace, run.value("traffic_first", int) + 64,
+                                 run.value("traffic_last", int) - ACT_LATENCY - 8)
+    count = run.value("samples", int)
+    x = trace["tx"][rows].reshape(-1)[:count] / REF_FULL_SCALE
+    y = trace["pa"][rows + ACT_LATENCY + 1].reshape(-1)[:count] / loop_gain(run)
+    frequency = np.fft.fftfreq(count)
+    cross = np.fft.fft(y) * np.conj(np.fft.fft(x))
+    grid = np.linspace(-0.5, 0.5, 2001)
+    tau = grid[int(np.argmax([abs(np.sum(cross * np.exp(2j * np.pi * frequency * t))) for t in grid]))]
+    shifted = np.fft.ifft(np.fft.fft(y) * np.exp(2j * np.pi * frequency * tau))
+    return float(tau), metrics.nmse_db(shifted, x)
+
+
+def loop_text(run):
+    found = estimate(run)
+    return (f"ORx SNR {run.value('orx_snr_db', float):.0f} dB, L = {1 << run.value('log2_l', int)}, "
+            f"estimate {found['delay']} + {found['frac']:.4f} (error {run.value('delay_error', float):+.4f} "
+            f"samples, c {100 * run.value('gain_error', float):.3f} % from the plant)")
+
+
+def score_loop(run, reference=None):
+    run.check(run.value("result", int) == 0, f"IDENTIFY ended with code {run.value('result')}")
+    run.check(estimate(run)["known"] == 1, "KNOWN clear after the estimate")
+    nmse, lag, aclr = closed_loop(run)
+    run.check(lag == 0, f"PA output best aligned at {lag} samples from the true delay")
+    tau, aligned = best_fraction(run)
+    text = (f"{loop_text(run)}: closed loop {nmse:.2f} dB, ACLR {aclr:.1f} dB; the PA output lags g x by "
+            f"{tau:.3f} samples, {aligned:.2f} dB once that is removed")
+    if reference is None:
+        run.check(nmse <= CLOSED_LOOP_TARGET_DB,
+                  f"closed-loop NMSE {nmse:.2f} dB above {CLOSED_LOOP_TARGET_DB:.0f} dB")
+        return text + f" (target {CLOSED_LOOP_TARGET_DB:.0f} dB)"
+
+    base = identify.Run(reference)
+    if not run.check(finished(reference, "identify_align_loop40"), "the 40 dB reference run did not finish"):
+        return text
+    run.check(base.value("result", int) == 0, f"40 dB reference IDENTIFY ended with code {base.value('result')}")
+    base_nmse, _, base_aclr = closed_loop(base)
+    run.check(nmse <= base_nmse + LOW_SNR_MARGIN_DB,
+              f"closed loop {nmse:.2f} dB is {nmse - base_nmse:.2f} dB worse than the 40 dB run "
+              f"({base_nmse:.2f} dB), limit {LOW_SNR_MARGIN_DB:.0f} dB")
+    return (text + f"; 40 dB run {loop_text(base)}: {base_nmse:.2f} dB, ACLR {base_aclr:.1f} dB; "
+            f"{nmse - base_nmse:+.2f} dB (limit +{LOW_SNR_MARGIN_DB:.0f} dB)")
+
+
+def expected_step(run, prefix, found):
+    """2/(Jmin + Jmax) from the capture the estimate ran on, at the estimated alignment."""
+    log2_l = run.value("log2_l", int)
+    ref = identify.read_samples(run.path(f"{prefix}ref.txt"))
+    obs = identify.committed_obs(run, prefix)
+    y, _ = adapt.fractional_advance(obs / (ORX_FULL_SCALE * (1 << log2_l)), found["delay"] + found["frac"])
+    yd = ref / REF_FULL_SCALE
+    g = adapt.complex_gain(y, yd)
+    use = np.abs(ref) >= AMP_THRESHOLD
+    ratio = np.abs(y[use]) / (abs(g) * np.abs(yd[use]))
+    return float(ratio.min()), float(ratio.max())
+
+
+def score_auto_step(run):
+    figures = []
+    for n in (0, 1):
+        prefix = f"run{n}_"
+        found = estimate(run, prefix)
+        programmed = run.value(f"{prefix}programmed", float)
+        if not run.check(found["known"] == 1, f"run {n}: KNOWN clear, no estimate to score"):
+            continue
+        j_min, j_max = expected_step(run, prefix, found)
+        step = adapt.optimal_step(j_min, j_max)
+
+        # Jmin and Jmax are Q4.12 and the step Q3.13 rounded down
+        tolerance = step * step / 2 * 2 * GAIN_EXTREME_LSB + STEP_LSB
+        run.check(abs(found["step"] - step) <= tolerance,
+                  f"register {programmed:.4f}: CH_ALIGN_STEP {found['step']:.5f}, model 2/(Jmin+Jmax) "
+                  f"{step:.5f} (Jmin {j_min:.4f}, Jmax {j_max:.4f}), tolerance {tolerance:.5f}")
+        figures.append(f"register {programmed:.4f}: CH_ALIGN_STEP {found['step']:.5f} against "
+                       f"2/({j_min:.4f} + {j_max:.4f}) = {step:.5f} (tolerance {tolerance:.5f})")
+    complete = estimate(run, "complete_")
+    figures.append(f"a complete job (code {run.value('complete_result')}) leaves CH_ALIGN_STEP "
+                   f"{complete['step']:.5f}")
+    return "; ".join(figures)
+
+
+def score_column(run):
+    text = score_loop(run)
+    run.check(run.value("corr_sat_count") != "none",
+              "no register shows the correlator's saturation count, so it cannot be checked")
+    return f"peak {run.value('backoff_db', float):.0f} dB below full scale: {text}"
+
+
+def main():
+    test, folder = sys.argv[1], sys.argv[2]
+    reference = sys.argv[3] if len(sys.argv) > 3 else None
+    name = f"identify_{test}"
+    run = identify.Run(folder)
+    run.check(finished(folder, name), f"the simulation did not finish cleanly, see {folder}/sim.log")
+    try:
+        if test == "auto_step":
+            figures = score_auto_step(run)
+        elif test in ("align_loop40", "align_loop20"):
+            figures = score_loop(run, reference)
+        elif test in ("column_full", "column_backoff"):
+            figures = score_column(run)
+        else:
+            print(f"FAIL {name}: no scoring for this test")
+            return 1
+    except (OSError, KeyError, ValueError, IndexError) as error:
+        print(f"FAIL {name}: scoring could not run: {error}")
+        return 1
+    run.check(run.value("tb_errors", int) == 0, "testbench errors")
+    for failure in run.failures:
+        print(f"error: {failure}")
+    verdict = "PASS" if not run.failures else "FAIL"
+    print(f"{verdict} {name}: {figures}")
+    return 0 if not run.failures else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
