@@ -1,7 +1,7 @@
 # identification tests that leave the alignment to the estimate, on the identify build
 
 ALIGN_PLAIN := align_sweep noise_gain
-ALIGN_SCORED := align_loop40 align_loop20
+ALIGN_SCORED := align_loop40 align_loop20 column_full column_backoff
 TESTS += $(ALIGN_PLAIN:%=identify_%) $(ALIGN_SCORED:%=identify_%)
 ALIGN_INPUTS := $(IDENTIFY_INPUTS) $(IDENTIFY_CASES)/align_truth.txt
 
@@ -30,6 +30,8 @@ endef
 $(eval $(call align_plain_rule,align_sweep,600000))
 $(eval $(call align_plain_rule,noise_gain,6000000))
 $(eval $(call align_scored_rule,align_loop40,1000000))
+$(eval $(call align_scored_rule,column_full,1000000))
+$(eval $(call align_scored_rule,column_backoff,1000000))
 
 # the 20 dB run is judged against a 40 dB run of its own
 .PHONY: test-identify_align_loop20

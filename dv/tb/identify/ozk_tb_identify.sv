@@ -209,6 +209,7 @@ module ozk_tb_identify
 `include "ozk_tb_test_align_sweep.svh"
 `include "ozk_tb_test_noise_gain.svh"
 `include "ozk_tb_test_align_loop.svh"
+`include "ozk_tb_test_column_scale.svh"
 
   initial begin
     errors = 0;
@@ -243,6 +244,8 @@ module ozk_tb_identify
       "noise_gain": test_noise_gain();
       "align_loop40": test_align_loop(40.0, 3);
       "align_loop20": test_align_loop(20.0, 6);
+      "column_full": test_column_scale(0.0);
+      "column_backoff": test_column_scale(20.0);
       default: begin
         $display("FAIL identify_%s: unknown test", test_name);
         $fatal(1, "unknown test");

@@ -34,16 +34,39 @@ def estimate(run, prefix=""):
             "c": complex(float(c_re), float(c_im)), "step": float(step)}
 
 
-TRUTH = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "tests", "cases", "align_truth.txt")
+CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "tests", "cases")
+sys.path.insert(0, CASES)
+
+import align_truth  # noqa: E402
+from ozk_model import waveform  # noqa: E402
+
+
+def plant_truth(run):
+    """Delay and gain of the PA as correlation with yd sees them, at the test's drive.
+
+    A rescaled traffic file is rounded as the testbench rounds it."""
+    i, q = waveform.read_pairs(os.path.join(CASES, f"{run.value('signal')}.hex"))
+    if "scale" in run.info:
+        scale = run.value("scale", float)
+        i, q = np.floor(i * scale + 0.5), np.floor(q * scale + 0.5)
+    yd = (i + 1j * q) / REF_FULL_SCALE
+    memory = run.value("pa_memory", int)
+    small = {1: 1.072734823, 0: 1.0}[memory]
+    for line in open(os.path.join(CASES, "identify_gains.txt")):
+        name, flag, gain, _, _ = line.split()
+        if name == run.value("signal") and int(flag) == memory:
+            small = float(gain)
+    init_gain = np.floor(8192 / small + 0.5) / 8192
+    u = np.round(yd * init_gain * REF_FULL_SCALE) / REF_FULL_SCALE
+    y = align_truth.amplifier(memory).process(np.concatenate([u, u]))[u.size:]
+    cross = align_truth.cross_spectrum(y, yd)
+    tau = align_truth.best_delay(cross)
+    return tau, align_truth.correlation_at(cross, tau) / np.sum(np.abs(yd) ** 2)
 
 
 def loop_gain(run):
-    """PA gain that the estimated c makes the loop's target, from the plant."""
-    for line in open(TRUTH):
-        name, memory, _, g_re, g_im = line.split()
-        if name == run.value("signal") and int(memory) == run.value("pa_memory", int):
-            return complex(float(g_re), float(g_im))
-    raise KeyError(f"no PA gain for {run.value('signal')} in {TRUTH}")
+    """PA gain that the estimated c makes the loop's target."""
+    return plant_truth(run)[1]
 
 
 def closed_loop(run):
@@ -69,11 +92,21 @@ def best_fraction(run):
     return float(tau), metrics.nmse_db(shifted, x)
 
 
+def estimate_errors(run, found):
+    """Delay error in samples and relative error of c against the plant."""
+    tau, g = plant_truth(run)
+    gain, phase = (float(v) for v in run.value("orx_gain").split())
+    expected = 2 * (ACT_LATENCY - 1) + run.value("orx_delay", int) + run.value("orx_frac", float) + tau
+    c = 1 / (gain * np.exp(1j * np.deg2rad(phase)) * g)
+    return found["delay"] + found["frac"] - expected, abs(found["c"] - c) / abs(c)
+
+
 def loop_text(run):
     found = estimate(run)
+    delay_error, gain_error = estimate_errors(run, found)
     return (f"ORx SNR {run.value('orx_snr_db', float):.0f} dB, L = {1 << run.value('log2_l', int)}, "
-            f"estimate {found['delay']} + {found['frac']:.4f} (error {run.value('delay_error', float):+.4f} "
-            f"samples, c {100 * run.value('gain_error', float):.3f} % from the plant)")
+            f"estimate {found['delay']} + {found['frac']:.4f} (error {delay_error:+.4f} "
+            f"samples, c {100 * gain_error:.3f} % from the plant)")
 
 
 def score_loop(run, reference=None):
