@@ -167,11 +167,16 @@
     end
   endtask
 
-  // IDENTIFY up to its first update pass, which is aborted
-  task automatic identify_to_update(input longint unsigned limit, output err_e result);
+  // IDENTIFY aborted once it shows the given phase
+  task automatic identify_until(input phase_e phase, input longint unsigned limit,
+                                output err_e result);
     clear_hooks();
-    abort_phase = PHASE_UPDATE;
+    abort_phase = phase;
     start_job(JOB_IDENTIFY, chain);
     wait_job(limit, 1'b1, result);
     read_log();
+  endtask
+
+  task automatic identify_to_update(input longint unsigned limit, output err_e result);
+    identify_until(PHASE_UPDATE, limit, result);
   endtask

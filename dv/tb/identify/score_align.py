@@ -58,7 +58,10 @@ def plant_truth(run):
             small = float(gain)
     init_gain = np.floor(8192 / small + 0.5) / 8192
     u = np.round(yd * init_gain * REF_FULL_SCALE) / REF_FULL_SCALE
-    y = align_truth.amplifier(memory).process(np.concatenate([u, u]))[u.size:]
+    pa = align_truth.amplifier(memory)
+    if "pa_saturation" in run.info:
+        pa.saturation = run.value("pa_saturation", float)
+    y = pa.process(np.concatenate([u, u]))[u.size:]
     cross = align_truth.cross_spectrum(y, yd)
     tau = align_truth.best_delay(cross)
     return tau, align_truth.correlation_at(cross, tau) / np.sum(np.abs(yd) ** 2)
@@ -189,7 +192,7 @@ def main():
             figures = score_auto_step(run)
         elif test in ("align_loop40", "align_loop20"):
             figures = score_loop(run, reference)
-        elif test in ("column_full", "column_backoff"):
+        elif test in ("peak_full", "peak_backoff"):
             figures = score_column(run)
         else:
             print(f"FAIL {name}: no scoring for this test")

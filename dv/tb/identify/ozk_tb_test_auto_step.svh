@@ -1,0 +1,45 @@
+  // Automatic step from the register at 0 and at 3/Jmax. Each job is aborted
+  // in PHASE_FIT, after its one update pass, because an abort while the step
+  // is divided drops the division. The first capture is still in OBS then.
+  task automatic test_auto_step();
+    real programmed[2];
+    err_e result;
+    logic [31:0] control;
+    string prefix;
+    string figures;
+
+    estimate_bring_up(2048, 2, 1, 1'b1, 40.0, 43, 0.37, 0.83, -47.0);
+    set_estimate(1, 2, 11, 1'b1);
+    reg_read(REG_ILC_CTRL, control);
+    if (!control[5]) fail($sformatf("ILC_CTRL reads %h, AUTO_STEP not set", control));
+    programmed = '{0.0, 3.0 / j_max};
+    figures = "";
+    foreach (programmed[n]) begin
+      prefix = $sformatf("run%0d_", n);
+      write_step(chain, programmed[n]);
+      info({prefix, "programmed"}, $sformatf("%.9f", programmed[n]));
+      identify_until(PHASE_FIT, 100000, result);
+      info({prefix, "result"}, $sformatf("%0d", result));
+      read_estimate(prefix);
+      if (result != ERR_ABORTED || abort_phase >= 0) begin
+        fail($sformatf("step %.3f: IDENTIFY ended with code %0d before PHASE_FIT",
+                       programmed[n], result));
+      end
+      if (!estimate_known) fail($sformatf("step %.3f: KNOWN clear after the estimate", programmed[n]));
+      dump_window(CAP_MEM_REF, samples, {prefix, "ref.txt"});
+      dump_window(CAP_MEM_OBS0, samples, {prefix, "obs0.txt"});
+      dump_window(CAP_MEM_OBS1, samples, {prefix, "obs1.txt"});
+      figures = {figures, $sformatf(" register %.4f, CH_ALIGN_STEP %.4f;", programmed[n], estimate_step)};
+    end
+
+    // the same job run to its end, for the register it leaves
+    write_step(chain, programmed[1]);
+    clear_hooks();
+    start_job(JOB_IDENTIFY, chain);
+    wait_job(200000, 1'b1, result);
+    read_log();
+    read_estimate("complete_");
+    info("complete_result", $sformatf("%0d", result));
+    figures = {figures, $sformatf(" complete job code %0d leaves CH_ALIGN_STEP %.4f", result, estimate_step)};
+    finish({"automatic step:", figures}, 1'b1);
+  endtask
