@@ -637,9 +637,55 @@ identify_average       Two IDENTIFY jobs with N = 2,048, L = 4, K = 1, aborted i
                        16-clock gap cadence, and the overrange must have hit the last pair of
                        a rejected repetition. The live NMSE registers must agree within 0.1 dB
                        with the model's NMSE of the same capture at the programmed D.
-identify_clocks        IDENTIFY with N = 8,192, K = 8, L = 16. It must commit, and both the
-                       testbench's count from the JOB_CMD access to the interrupt and
-                       JOB_CLOCKS must be at most 800,000.
+identify_clocks        IDENTIFY with N = 8,192, K = 8, L = 16 and the alignment left unknown
+                       (ORx delay 43, fraction 0.37, gain 0.83 at -47 degrees, the default
+                       search window). It must commit, and both the testbench's count from
+                       the JOB_CMD access to the interrupt and JOB_CLOCKS must be at most
+                       800,000. ``CH_ALIGN_*`` must then read ``KNOWN``, a delay within 0.005
+                       samples of the plant's and a c within 0.2 % of the plant's. The
+                       plant's delay is ``2 (ACT_LATENCY - 1)`` plus the ORx delay and
+                       fraction plus the delay at which the noiseless PA output best
+                       correlates with yd, and its gain g is that correlation over the energy
+                       of yd (``align_truth.py`` in ``dv/tests/cases``), so c = 1/g.
+identify_align_sweep   Linear memoryless PA, N = 2,048, K = 1, L = 1, window of lags 86 to
+                       101. Twenty IDENTIFY jobs with the ORx fraction at 0, 0.05, ..., 0.95,
+                       each aborted in its update pass, must each leave ``KNOWN`` set and a
+                       delay within 0.005 samples of the plant's. With the window at lags 90
+                       to 105 and fraction 0, a loop delay of 90 or 105 must be found, and 89
+                       or 106 must end the job with ``ERR_OUT_OF_WINDOW`` and JOB_ERROR, log it
+                       in PHASE_ALIGN, run no update pass, clear ``KNOWN`` and leave bypass
+                       live.
+identify_noise_gain    ORx blanked to noise alone (about 104 LSB RMS per component), N = 8,192,
+                       alignment programmed, every capture check at its reset value. For L =
+                       1, 2, ..., 64 an IDENTIFY is aborted after its first capture and both
+                       OBS banks are read through the capture window. The bank with the
+                       larger energy holds the L repetitions (the other holds L - 1, or
+                       nothing after the first job), and its power divided by L squared must
+                       be 10 log10(L) within 0.5 dB below the power of the L = 1 capture.
+identify_auto_step     N = 2,048, L = 4, alignment unknown, ``AUTO_STEP`` set, K = 1. Two
+                       jobs with ``CH_ALIGN_STEP`` at 0 and at 3/Jmax are aborted in
+                       PHASE_FIT. ``CH_ALIGN_STEP`` must equal 2/(Jmin + Jmax) within the
+                       quantization of Jmin and Jmax (Q4.12) and of the step (Q3.13), Jmin
+                       and Jmax being computed by the model from the committed OBS bank and
+                       REF at the estimated delay and fraction, as the gain estimate defines
+                       them.
+identify_align_loop40  As ``identify_clocks`` with N = 2,048, L = 8, K = 6, gamma = 1/Jmax. It
+                       must commit, and the closed-loop NMSE in traffic must be -40 dB or
+                       better, scored against g x at the forward latency because the
+                       estimated c makes g yd the learning target. ACLR is printed, with the
+                       fractional lag of the PA output and the NMSE once it is removed.
+identify_align_loop20  The same at 20 dB ORx SNR with L = 64. Its closed-loop NMSE must be
+                       at most 3 dB above that of a 40 dB run made by the same target.
+identify_peak_full     As ``identify_align_loop40`` with ``AUTO_STEP``, the traffic file
+                       rescaled so that its largest magnitude is 32767 and the PA saturation
+                       raised to 2.0 so that the peaks can pass. The correlator's saturation
+                       count must read zero and the closed loop must reach -40 dB.
+identify_peak_backoff  The same with the largest magnitude 20 dB below full scale.
+identify_step_bound    The memoryless PA of ``identify_diverge`` with gamma = 1.9/Jmax and
+                       2.5/Jmax. Neither may log ``ERR_DIVERGED``. The number of update reruns
+                       and the iteration of the first must equal those of the model's
+                       ``run_ilc`` on the same PA (none at 1.9/Jmax, one in iteration 2 at
+                       2.5/Jmax).
 =====================  ========================================================================
 
 Results

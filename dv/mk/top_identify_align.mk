@@ -1,9 +1,9 @@
 # identification tests that leave the alignment to the estimate, on the identify build
 
-ALIGN_PLAIN := align_sweep noise_gain
-ALIGN_SCORED := align_loop40 align_loop20 column_full column_backoff
+ALIGN_PLAIN := align_sweep noise_gain step_bound
+ALIGN_SCORED := auto_step align_loop40 align_loop20 peak_full peak_backoff
 TESTS += $(ALIGN_PLAIN:%=identify_%) $(ALIGN_SCORED:%=identify_%)
-ALIGN_INPUTS := $(IDENTIFY_INPUTS) $(IDENTIFY_CASES)/align_truth.txt
+ALIGN_INPUTS := $(IDENTIFY_INPUTS) $(IDENTIFY_CASES)/align_truth.txt $(IDENTIFY_CASES)/step_bound.txt
 
 # $(1) test, $(2) folder, $(3) cycle limit; a failed run is still scored for its figures
 define align_sim
@@ -29,9 +29,11 @@ endef
 
 $(eval $(call align_plain_rule,align_sweep,600000))
 $(eval $(call align_plain_rule,noise_gain,6000000))
+$(eval $(call align_plain_rule,step_bound,800000))
+$(eval $(call align_scored_rule,auto_step,400000))
 $(eval $(call align_scored_rule,align_loop40,1000000))
-$(eval $(call align_scored_rule,column_full,1000000))
-$(eval $(call align_scored_rule,column_backoff,1000000))
+$(eval $(call align_scored_rule,peak_full,1000000))
+$(eval $(call align_scored_rule,peak_backoff,1000000))
 
 # the 20 dB run is judged against a 40 dB run of its own
 .PHONY: test-identify_align_loop20
@@ -41,7 +43,8 @@ test-identify_align_loop20: $(IDENTIFY_BIN) $(ALIGN_INPUTS)
 	$(PYTHON) dv/tb/identify/score_align.py align_loop20 $(IDENTIFY_DIR)/align_loop20 \
 	  $(IDENTIFY_DIR)/align_loop20_reference
 
-# regenerates the committed PA delay and gain; the tests use the committed file
+# regenerates the committed PA delay and gain and the step-bound detections; the tests use the committed files
 .PHONY: align-truth
 align-truth:
 	$(PYTHON) $(IDENTIFY_CASES)/align_truth.py --out $(IDENTIFY_CASES)
+	$(PYTHON) $(IDENTIFY_CASES)/step_bound_cases.py --out $(IDENTIFY_CASES)

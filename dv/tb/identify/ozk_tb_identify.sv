@@ -208,8 +208,10 @@ module ozk_tb_identify
 `include "ozk_tb_identify_tests.svh"
 `include "ozk_tb_test_align_sweep.svh"
 `include "ozk_tb_test_noise_gain.svh"
+`include "ozk_tb_test_auto_step.svh"
 `include "ozk_tb_test_align_loop.svh"
 `include "ozk_tb_test_column_scale.svh"
+`include "ozk_tb_test_step_bound.svh"
 
   initial begin
     errors = 0;
@@ -242,10 +244,12 @@ module ozk_tb_identify
       "clocks": test_clocks();
       "align_sweep": test_align_sweep();
       "noise_gain": test_noise_gain();
+      "auto_step": test_auto_step();
       "align_loop40": test_align_loop(40.0, 3);
       "align_loop20": test_align_loop(20.0, 6);
-      "column_full": test_column_scale(0.0);
-      "column_backoff": test_column_scale(20.0);
+      "peak_full": test_column_scale(0.0);
+      "peak_backoff": test_column_scale(20.0);
+      "step_bound": test_step_bound();
       default: begin
         $display("FAIL identify_%s: unknown test", test_name);
         $fatal(1, "unknown test");

@@ -1,3 +1,5 @@
+  localparam real COLUMN_PA_SATURATION = 2.0;
+
   // identification with the signal's peak at full scale or backed off
   task automatic test_column_scale(input real backoff_db);
     err_e result;
@@ -10,6 +12,11 @@
 
     estimate_bring_up(2048, 3, 6, 1'b1, 40.0, 43, 0.37, 0.83, -47.0);
     set_estimate(6, 3, 11, 1'b1);
+
+    // At the default saturation of 0.8 no predistorter gets full-scale peaks
+    // through the PA (a -35 dB floor), so it is raised to leave the fit to judge.
+    foreach (u_plant.pa[c]) u_plant.pa[c].saturation = COLUMN_PA_SATURATION;
+    info("pa_saturation", $sformatf("%.3f", COLUMN_PA_SATURATION));
 
     // rescale the traffic file so its largest magnitude sits backoff_db below 32767
     peak = 0.0;
