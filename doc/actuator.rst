@@ -23,10 +23,10 @@ Clock  Stage                 Work
 2      magnitude 1           ``|I| << 3`` and ``|Q| << 3``, CORDIC iteration 0
 3-8    magnitude 2-7         CORDIC iterations 1 to 12, two per clock
 9      magnitude 8           gain multiply by 39797, shift by 19, clamp to 65535
-10     tap select            ``x(n - m)`` and ``mag(n - m - g)`` per branch and lane, node index and weights
+10     tap select            ``x(n - m)`` and ``mag(n - m - g)`` per branch and lane, node index and fraction
 11     LUT read              nodes ``idx`` and ``idx + 1`` from the even and odd arrays of the tagged bank
-12     interpolation 1       ``a * (512 - f)`` and ``b * f``
-13     interpolation 2       sum shifted right by 9
+12     node step             ``b - a`` at 17 bits
+13     interpolation         ``(512 a + (b - a) f) >> 9``
 14     complex products      ``x_I L_I``, ``x_Q L_Q``, ``x_I L_Q``, ``x_Q L_I``
 15     complex sum           ``P_I`` and ``P_Q`` at 33 bits
 16-19  adder tree            four levels of exact pairwise adds, 34 to 37 bits
@@ -48,10 +48,14 @@ tree as a thirteenth term, which still fits in four levels, so stage 20 only
 shifts, saturates and selects. Stage 24 ends its multiply in a shifter, and
 stage 25 folds the truncation bias into its multiply and ends in a 2:1 mux.
 
-Interpolation is computed as ``(a * (512 - f) + b * f) >> 9``. This equals
-``a + (((b - a) * f) >> 9)`` exactly, because ``512 a`` is a multiple of 512,
-and it keeps the subtraction out of the multiply stage. For ``idx >= 63`` the
-node is 63 and ``f`` is forced to zero.
+Interpolation takes two multiplies per lane, one for I and one for Q. The
+step ``b - a`` is formed at 17 bits in stage 12, because the difference of two
+Q3.13 nodes can reach twice full scale. Stage 13 adds ``512 a`` into the
+17x10 product as one more partial-product row, so the stage remains smaller
+than a 16x16 multiply. The result after the shift by 9 equals
+``a + (((b - a) f) >> 9)`` of the interface specification and always lies
+between ``a`` and ``b``. For ``idx >= 63`` the node is 63 and ``f`` is forced
+to zero.
 
 The scale ``(LIM * R << e) >> 16`` is formed as ``(LIM * R) >> (16 - e)``,
 which is the same integer because ``e`` is at most 15. The truncation toward

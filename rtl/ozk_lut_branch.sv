@@ -26,8 +26,8 @@ module ozk_lut_branch
   localparam int ADDR_W = NODE_W - 1;
   localparam int INDEX_W = MAG_W - LUT_FRAC_W;
   localparam int LAST_NODE = LUT_NODES - 1;
-  localparam int WEIGHT_W = LUT_FRAC_W + 1;
-  localparam int WEIGHTED_W = LUT_W + WEIGHT_W + 1;
+  localparam int DIFFERENCE_W = LUT_W + 1;
+  localparam int WEIGHTED_W = DIFFERENCE_W + LUT_FRAC_W + 1;
   localparam int FULL_PRODUCT_W = 2 * SAMPLE_W;
   localparam int TAP_INDEX_W = TAP_W + 1;
 
@@ -35,10 +35,10 @@ module ozk_lut_branch
     logic [ADDR_W-1:0] even_addr;
     logic [ADDR_W-1:0] odd_addr;
     logic odd_first;
-    logic [WEIGHT_W-1:0] weight_a;
-    logic [WEIGHT_W-1:0] weight_b;
+    logic [LUT_FRAC_W-1:0] fraction;
   } address_t;
 
+  typedef logic signed [DIFFERENCE_W-1:0] difference_t;
   typedef logic signed [WEIGHTED_W-1:0] weighted_t;
   typedef logic signed [FULL_PRODUCT_W-1:0] full_product_t;
 
@@ -74,8 +74,7 @@ module ozk_lut_branch
     address.odd_addr  = node[NODE_W-1:1];
     address.even_addr = node[NODE_W-1:1] + ADDR_W'(node[0]);
     address.odd_first = node[0];
-    address.weight_b  = WEIGHT_W'(fraction);
-    address.weight_a  = WEIGHT_W'(2 ** LUT_FRAC_W) - WEIGHT_W'(fraction);
+    address.fraction  = fraction;
     return address;
   endfunction
 
@@ -118,8 +117,7 @@ module ozk_lut_branch
   logic read_bank;
   lut_entry_t node_a_r[LANES];
   lut_entry_t node_b_r[LANES];
-  logic [WEIGHT_W-1:0] weight_a_r[LANES];
-  logic [WEIGHT_W-1:0] weight_b_r[LANES];
+  logic [LUT_FRAC_W-1:0] fraction_r[LANES];
   iq_t x_read_r[LANES];
 
   assign read_bank = (tag_r == SEL_BANK1);
@@ -138,32 +136,35 @@ module ozk_lut_branch
     for (int lane = 0; lane < LANES; lane++) begin
       node_a_r[lane]   <= address_r[lane].odd_first ? odd_value[lane] : even_value[lane];
       node_b_r[lane]   <= address_r[lane].odd_first ? even_value[lane] : odd_value[lane];
-      weight_a_r[lane] <= address_r[lane].weight_a;
-      weight_b_r[lane] <= address_r[lane].weight_b;
+      fraction_r[lane] <= address_r[lane].fraction;
       x_read_r[lane]   <= x_r[lane];
     end
   end
 
-  // interpolation as a*(512-f) + b*f, which equals a + (((b-a)*f) >> 9) after the shift
-  weighted_t part_a_i_r[LANES];
-  weighted_t part_a_q_r[LANES];
-  weighted_t part_b_i_r[LANES];
-  weighted_t part_b_q_r[LANES];
-  iq_t x_weight_r[LANES];
+  // node step b - a, one bit wider than a node
+  lut_entry_t base_r[LANES];
+  difference_t step_i_r[LANES];
+  difference_t step_q_r[LANES];
+  logic [LUT_FRAC_W-1:0] fraction_step_r[LANES];
+  iq_t x_step_r[LANES];
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      part_a_i_r[lane] <= node_a_r[lane].i * $signed({1'b0, weight_a_r[lane]});
-      part_a_q_r[lane] <= node_a_r[lane].q * $signed({1'b0, weight_a_r[lane]});
-      part_b_i_r[lane] <= node_b_r[lane].i * $signed({1'b0, weight_b_r[lane]});
-      part_b_q_r[lane] <= node_b_r[lane].q * $signed({1'b0, weight_b_r[lane]});
-      x_weight_r[lane] <= x_read_r[lane];
+      base_r[lane]          <= node_a_r[lane];
+      step_i_r[lane]        <= difference_t'(node_b_r[lane].i) - difference_t'(node_a_r[lane].i);
+      step_q_r[lane]        <= difference_t'(node_b_r[lane].q) - difference_t'(node_a_r[lane].q);
+      fraction_step_r[lane] <= fraction_r[lane];
+      x_step_r[lane]        <= x_read_r[lane];
     end
   end
 
-  function automatic lut_value_t interpolate(weighted_t part_a, weighted_t part_b);
+  // interpolation as (512 a + (b - a) f) >> 9
+  // The 512 a term only adds one row to the 17x10 product, so the stage stays
+  // below one 16x16 multiply. The result lies between a and b and fits a node.
+  function automatic lut_value_t interpolate(lut_value_t base, difference_t step,
+                                             logic [LUT_FRAC_W-1:0] fraction);
     weighted_t sum;
-    sum = part_a + part_b;
+    sum = (weighted_t'(base) <<< LUT_FRAC_W) + step * $signed({1'b0, fraction});
     return lut_value_t'(sum >>> LUT_FRAC_W);
   endfunction
 
@@ -173,10 +174,10 @@ module ozk_lut_branch
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       gain_r[lane] <= '{
-          i: interpolate(part_a_i_r[lane], part_b_i_r[lane]),
-          q: interpolate(part_a_q_r[lane], part_b_q_r[lane])
+          i: interpolate(base_r[lane].i, step_i_r[lane], fraction_step_r[lane]),
+          q: interpolate(base_r[lane].q, step_q_r[lane], fraction_step_r[lane])
       };
-      x_gain_r[lane] <= x_weight_r[lane];
+      x_gain_r[lane] <= x_step_r[lane];
     end
   end
 
