@@ -25,7 +25,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -O3 --x-assign unique --x-init
 TESTS :=
 include $(sort $(wildcard dv/mk/*.mk))
 
-.PHONY: all lint test elab synth pnr flow-setup mutants model clean \
+.PHONY: all lint test elab synth synth-units pnr flow-setup mutants model clean \
   $(SHIPPED:%=lint-%) $(SHIPPED:%=elab-%)
 
 all: lint test elab
@@ -81,6 +81,9 @@ $(SHIPPED:%=elab-%): elab-%:
 
 # synthesis and layout in the stock flow, outside the repository
 SYNTH_DESIGN ?= actuator
+SYNTH_UNITS ?= actuator observation capture_mem ilc corr_tile correlator solver lut_gen \
+  bank_mgr seq regs bin_fit
+SYNTH_MIN_FREE_GB ?= 8
 FLOW_WORK ?= /tmp/ozk_flow
 SYNTH_CONFIG := syn/$(SYNTH_DESIGN)/config.mk
 FLOW_DIR := $(abspath $(FLOW_WORK))/$(SYNTH_DESIGN)
@@ -92,12 +95,25 @@ flow-setup:
 	@test -f $(SYNTH_CONFIG) || { echo "flow: $(SYNTH_CONFIG) is missing"; exit 1; }
 	@test -f $(FLOW_HOME)/Makefile || { echo "flow: no flow scripts in $(FLOW_HOME)"; exit 1; }
 	@case "$(FLOW_DIR)/" in "$(CURDIR)/"*) echo "flow: FLOW_WORK must be outside the repository"; exit 1;; esac
+	@free_kb=$$(awk '/^MemAvailable:/ {print $$2}' /proc/meminfo); \
+	if [ -z "$$free_kb" ] || [ $$free_kb -lt $$(( $(SYNTH_MIN_FREE_GB) * 1024 * 1024 )) ]; then \
+	  echo "flow $(SYNTH_DESIGN): less than $(SYNTH_MIN_FREE_GB) GB of memory available, not started"; exit 1; \
+	fi
 	@mkdir -p $(FLOW_DIR)
 
+# the reset is left untimed before placement, see syn/constraint.sdc
 synth: flow-setup
-	@$(FLOW_MAKE) clean_synth synth-report > $(FLOW_DIR)/synth.log 2>&1 \
+	@OZK_RESET_UNTIMED=1 $(FLOW_MAKE) clean_synth synth-report > $(FLOW_DIR)/synth.log 2>&1 \
 	  || { echo "synth $(SYNTH_DESIGN): flow failed, log $(FLOW_DIR)/synth.log"; exit 1; }
 	@$(PYTHON) scripts/flow_report.py --stage synth $(FLOW_DIR)
+
+synth-units:
+	@set -o pipefail; status=0; \
+	for unit in $(SYNTH_UNITS); do \
+	  line=$$($(MAKE) --no-print-directory synth SYNTH_DESIGN=$$unit 2>&1 | tail -n 1) || status=1; \
+	  printf '%-12s %s\n' "$$unit" "$$line"; \
+	done; \
+	exit $$status
 
 pnr: flow-setup
 	@$(FLOW_MAKE) clean_all finish > $(FLOW_DIR)/pnr.log 2>&1 \

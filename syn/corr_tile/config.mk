@@ -1,0 +1,7 @@
+UNIT_TOP = ozk_corr_tile
+UNIT_SOURCES = \
+  ozk_pkg.sv \
+  ozk_corr_lane.sv \
+  ozk_corr_tile.sv
+
+include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk

@@ -1,0 +1,13 @@
+UNIT_TOP = ozk_correlator
+UNIT_SOURCES = \
+  ozk_pkg.sv \
+  ozk_fp_pkg.sv \
+  ozk_cordic_mag.sv \
+  ozk_fp_from_fixed.sv \
+  ozk_corr_reader.sv \
+  ozk_corr_basis.sv \
+  ozk_corr_lane.sv \
+  ozk_corr_tile.sv \
+  ozk_correlator.sv
+
+include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
