@@ -281,12 +281,14 @@ Top-level testbench
 
 The top-level testbench ``ozk_tb_top`` in ``dv/tb/top`` drives every port of
 ``ozk_dpd_macro`` (``ozk_dpd_small`` when compiled with ``OZK_TB_SMALL``). It
-is built once per top, and the test is chosen at run time with
-``+TEST=name``, so that all top-level tests share one Verilator build. Every
-run applies an 8-clock reset first and has a cycle watchdog
-(``+MAX_CYCLES``). A run prints one ``PASS`` or ``FAIL`` line with its
-figures, and the make target passes only on that ``PASS`` line. Stimulus
-seeds are fixed.
+is the one harness of every top-level test, the identification tests
+included, and it is built once per shipped build (``build/top_tb/macro`` and
+``build/top_tb/small``). The test is chosen at run time with ``+TEST=name``
+and the name printed in its verdict with ``+NAME``. Every run applies an
+8-clock reset first and has a cycle watchdog (``+MAX_CYCLES``). A run prints
+one ``PASS`` or ``FAIL`` line with its figures, or a ``DONE`` line for a test
+that is scored afterwards, and the make target passes only on a ``PASS``
+line. Stimulus seeds are fixed.
 
 ==================  ===========================================================
 Component           Job
@@ -321,6 +323,41 @@ The reset monitor checks ``o_dac_valid`` and ``o_pready`` in every clock in
 which ``i_rst_n`` is low, the first one included, because the interface
 specification states both for as long as the input is low. Only the first
 clock of the power-on reset is left out.
+
+Adding a test
+~~~~~~~~~~~~~
+
+A test is a task ``test_<name>`` in a file of its own. A test that needs only
+the harness goes in ``dv/tb/top/ozk_tb_test_<name>.svh``, and an
+identification test, which uses the tasks of
+``dv/tb/identify/ozk_tb_identify_tasks.svh`` (``reg_write``, ``bring_up``,
+``start_job``, ``wait_job`` and the others), goes in
+``dv/tb/identify/ozk_tb_test_<name>.svh``. The task reports each error
+through ``fail`` and ends the run with ``finish(figures)``, or with
+``finish(figures, 1'b1)`` when a script scores the run afterwards.
+
+The test is registered by two adjacent lines in ``dv/tb/top/ozk_tb_tests.svh``,
+the include of its file and its dispatch entry:
+
+.. code-block:: systemverilog
+
+   `include "ozk_tb_test_<name>.svh"
+   `OZK_TB_TEST("<name>", test_<name>())
+
+Entries are kept in name order, so that two branches that each add a test
+merge cleanly. A test that needs the Macro build is placed in the section
+that is compiled out of the Small-cell build. Each entry becomes an initial
+block that waits for the end of the reset and runs its task if ``+TEST``
+matches. A name that matches no entry, or more than one, fails the run.
+
+The make rule is one line in a file of ``dv/mk``. For an identification test
+it is ``$(eval $(call identify_rule,<name>,<cycle limit>))`` in
+``dv/mk/top_identify.mk``, which registers ``test-identify_<name>`` with
+``make test`` and passes it on its ``PASS identify_<name>`` line. A test
+scored by a script of its own, or a test of the harness alone, gets a rule
+like those of ``top_bypass`` and ``top_plant`` that adds its name to
+``TESTS``. Every rule depends on ``$(TOP_TB_MACRO)`` or ``$(TOP_TB_SMALL)``
+and gives the run its cycle limit with ``+MAX_CYCLES``.
 
 Tests
 ~~~~~
@@ -512,12 +549,11 @@ Identification tests
 --------------------
 
 The identification tests drive the Macro top ``ozk_dpd_macro`` from its
-ports and registers only. Their top, ``ozk_tb_identify`` in
-``dv/tb/identify``, is built once and picks its test with ``+TEST``. It
-reuses the APB master, the CFR driver, the DAC sink and the plant of the
-top-level testbench, and adds a per-clock trace of the chain under test
-(chain input, DAC output, PA output and ORx port) and dumps of the capture,
-LUT and theta windows. Tests that need the reference model end with a
+ports and registers only, on the Macro build of the top-level testbench.
+Their tasks and tests are in ``dv/tb/identify``. They add a per-clock trace
+of the chain under test (chain input, DAC output, PA output and ORx port)
+and dumps of the capture, LUT and theta windows, and they can force the
+overrange flag on single ORx pairs. Tests that need the reference model end with a
 ``DONE`` line, and ``score_identify.py`` reads the dumps and prints the
 verdict. A run that printed ``FAIL`` or no ``DONE`` line is never scored as
 a pass.

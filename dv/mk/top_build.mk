@@ -1,8 +1,10 @@
-# top-level testbench, one Verilator build per shipped top, shared by the top_* tests
+# top-level harness, one Verilator build per shipped top, shared by every top_* and identify_* test
 
 TOP_TB_DIR := $(BUILD)/top_tb
 TOP_TB_MACRO := $(TOP_TB_DIR)/macro/Vozk_tb_top
-TOP_TB_SOURCES := dv/tb/top/ozk_tb_top.f $(wildcard dv/tb/top/*.sv dv/tb/top/*.svh dv/tb/plant/*.sv)
+TOP_TB_SMALL := $(TOP_TB_DIR)/small/Vozk_tb_top
+TOP_TB_SOURCES := dv/tb/top/ozk_tb_top.f \
+  $(wildcard dv/tb/top/*.sv dv/tb/top/*.svh dv/tb/identify/*.svh dv/tb/plant/*.sv)
 TOP_TB_SEED := 1
 
 # small C++ functions so that the compile spreads over every core
@@ -13,12 +15,20 @@ TOP_TB_SPLIT := --output-split 4000 --output-split-cfuncs 400
 TOP_TB_RUN_FLAGS := +verilator+seed+$(TOP_TB_SEED) +verilator+rand+reset+0
 TOP_TB_RANDOM_FLAGS := +verilator+seed+$(TOP_TB_SEED) +verilator+rand+reset+2
 
+# $(1) build, $(2) its defines
+define top_tb_build
+	@mkdir -p $(TOP_TB_DIR)/$(1)
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --timescale 1ns/1ps $(2) -f rtl/ozk_dpd_$(1).f -f dv/tb/top/ozk_tb_top.f \
+	  --top-module ozk_tb_top -Mdir $(TOP_TB_DIR)/$(1) -o Vozk_tb_top $(TOP_TB_SPLIT) \
+	  > $(TOP_TB_DIR)/$(1).log 2>&1 \
+	  || { tail -40 $(TOP_TB_DIR)/$(1).log; exit 1; }
+endef
+
 $(TOP_TB_MACRO): $(RTL_MACRO_F) $(wildcard rtl/*.sv) $(TOP_TB_SOURCES)
-	@mkdir -p $(TOP_TB_DIR)/macro
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --timescale 1ns/1ps -f $(RTL_MACRO_F) -f dv/tb/top/ozk_tb_top.f \
-	  --top-module ozk_tb_top -Mdir $(TOP_TB_DIR)/macro -o Vozk_tb_top $(TOP_TB_SPLIT) \
-	  > $(TOP_TB_DIR)/macro.log 2>&1 \
-	  || { tail -40 $(TOP_TB_DIR)/macro.log; exit 1; }
+	$(call top_tb_build,macro,)
+
+$(TOP_TB_SMALL): $(RTL_SMALL_F) $(wildcard rtl/*.sv) $(TOP_TB_SOURCES)
+	$(call top_tb_build,small,+define+OZK_TB_SMALL)
 
 # NR test signals, one 100 MHz carrier and two side by side
 $(TOP_TB_DIR)/nr_100.hex: dv/model/ozk_model/waveform.py

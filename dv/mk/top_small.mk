@@ -1,12 +1,4 @@
-# the same testbench on the Small-cell top, compiled with OZK_TB_SMALL
-
-TOP_TB_SMALL := $(TOP_TB_DIR)/small/Vozk_tb_top
-
-$(TOP_TB_SMALL): $(RTL_SMALL_F) $(wildcard rtl/*.sv) $(TOP_TB_SOURCES)
-	@mkdir -p $(TOP_TB_DIR)/small
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --timescale 1ns/1ps +define+OZK_TB_SMALL -f $(RTL_SMALL_F) \
-	  -f dv/tb/top/ozk_tb_top.f --top-module ozk_tb_top -Mdir $(TOP_TB_DIR)/small -o Vozk_tb_top $(TOP_TB_SPLIT) \
-	  > $(TOP_TB_DIR)/small.log 2>&1 || { tail -40 $(TOP_TB_DIR)/small.log; exit 1; }
+# the top-level tests that also run on the Small-cell build
 
 .PHONY: test-top_small_bypass test-top_small_peak_limit test-top_small_regs
 test-top_small_bypass: $(TOP_TB_SMALL) $(TOP_TB_DIR)/nr_100.hex $(TOP_TB_DIR)/nr_2x100.hex

@@ -1,4 +1,5 @@
 +incdir+dv/tb/top
++incdir+dv/tb/identify
 dv/tb/plant/ozk_plant_pkg.sv
 dv/tb/top/ozk_tb_limiter_pkg.sv
 dv/tb/top/ozk_tb_pkg.sv

@@ -8,17 +8,30 @@ module ozk_tb_top
 `ifdef OZK_TB_SMALL
   `define OZK_TB_DUT ozk_dpd_small
   localparam int CHAINS = SMALL_CHAINS;
+  localparam int BRANCHES = SMALL_BRANCHES;
   localparam int ORX_WIDTH = SMALL_ORX_WIDTH;
   localparam build_e BUILD = BUILD_SMALL;
 `else
   `define OZK_TB_DUT ozk_dpd_macro
   localparam int CHAINS = MACRO_CHAINS;
+  localparam int BRANCHES = MACRO_BRANCHES;
   localparam int ORX_WIDTH = MACRO_ORX_WIDTH;
   localparam build_e BUILD = BUILD_MACRO;
 `endif
 
   // 307.2 MHz
   localparam real CLOCK_PERIOD_NS = 1000.0 / 307.2;
+
+  // step and init gain registers are unsigned Q3.13, rho is unsigned Q4.12
+  localparam real STEP_ONE = 8192.0;
+  localparam real RHO_ONE = 4096.0;
+  localparam real GAIN_ONE = 262144.0;
+  localparam int MARGIN_ONE = 4096;
+  localparam real DIVERGE_PA_GAIN = 1.6;
+
+  // Loading of 1e-5 keeps the pivot-ratio estimate of the unscaled test
+  // basis near 5e5, below the default limit, at a cost of 1 dB of fit.
+  localparam logic [31:0] SOLVER_LOADING = 32'h3727_C5AC;
 
   logic clk;
   logic rst_n;
@@ -31,6 +44,8 @@ module ozk_tb_top
   pair_t [CHAINS-1:0] dac_pair;
   logic orx_valid;
   logic [4*ORX_WIDTH-1:0] orx_pair;
+  logic [1:0] plant_over;
+  logic [1:0] inject_over;
   logic [1:0] orx_over;
   logic [1:0] orx_sel;
   logic psel;
@@ -50,6 +65,10 @@ module ozk_tb_top
 
   always @(posedge clk) cycle <= cycle + 1;
   initial cycle = 0;
+
+  // overrange can be forced on single ORx pairs
+  initial inject_over = '0;
+  assign orx_over = plant_over | inject_over;
 
   // device under test
   `OZK_TB_DUT u_dut (
@@ -127,31 +146,30 @@ module ozk_tb_top
       .i_orx_sel(orx_sel),
       .o_orx_valid(orx_valid),
       .o_orx_pair(orx_pair),
-      .o_orx_over(orx_over)
+      .o_orx_over(plant_over)
   );
 
   // test bookkeeping
   string test_name;
   string report_name;
+  string case_dir;
+  bit test_start;
+  int tests_matched;
   int errors;
   longint unsigned max_cycles;
   int reset_first_cycle_errors;
   int reset_errors;
 
+  // identification outputs and the chain under test
+  int info_fd;
+  int trace_fd;
+  int phase_fd;
+  bit tracing;
+  int chain;
+
   function automatic void fail(string message);
     errors++;
-    if (errors <= 20) $display("error: cycle %0d: %s", cycle, message);
-  endfunction
-
-  function automatic logic [15:0] chain_reg(int chain, logic [7:0] offset);
-    return REG_CHAIN_BASE + 16'(chain) * REG_CHAIN_STRIDE + 16'(offset);
-  endfunction
-
-  function automatic int total_errors();
-    int sum;
-    sum = errors + u_apb.errors + reset_errors + reset_first_cycle_errors;
-    sum += sink_errors();
-    return sum;
+    if (errors <= 30) $display("error: cycle %0d: %s", cycle, message);
   endfunction
 
   function automatic int sink_errors();
@@ -161,15 +179,36 @@ module ozk_tb_top
     return sum;
   endfunction
 
-  function automatic void finish(string figures);
+  function automatic int total_errors();
+    int sum;
+    sum = errors + u_apb.errors + reset_errors + reset_first_cycle_errors;
+    sum += sink_errors();
+    return sum;
+  endfunction
+
+  // A scored test ends in DONE and leaves the verdict to its scoring script,
+  // which never passes a run that printed FAIL.
+  function automatic void finish(string figures, bit scored = 1'b0);
     int count;
     count = total_errors();
-    if (count == 0) begin
-      $display("PASS %s: %s", report_name, figures);
-      $finish;
-    end else begin
+    if (info_fd != 0) begin
+      $fwrite(info_fd, "tb_errors %0d\n", count);
+      $fclose(info_fd);
+      info_fd = 0;
+    end
+    if (trace_fd != 0) $fclose(trace_fd);
+    if (phase_fd != 0) $fclose(phase_fd);
+    trace_fd = 0;
+    phase_fd = 0;
+    if (count != 0) begin
       $display("FAIL %s: %0d errors; %s", report_name, count, figures);
       $fatal(1, "test failed");
+    end else if (scored) begin
+      $display("DONE %s: %s", report_name, figures);
+      $finish;
+    end else begin
+      $display("PASS %s: %s", report_name, figures);
+      $finish;
     end
   endfunction
 
@@ -211,6 +250,17 @@ module ozk_tb_top
     rst_n_last = rst_n;
   end
 
+  // Per-clock trace of the chain under test. A row holds the pairs present
+  // in its cycle and the PA output of the DAC pair of the cycle before.
+  always @(negedge clk) begin
+    if (tracing && trace_fd != 0) begin
+      $fwrite(trace_fd, "%0d %0d %h %0d %h %.12e %.12e %.12e %.12e %0d %h %0d\n", cycle,
+              tx_valid[chain], tx_pair[chain], dac_valid[chain], dac_pair[chain],
+              u_plant.pa_re[chain][0], u_plant.pa_im[chain][0], u_plant.pa_re[chain][1],
+              u_plant.pa_im[chain][1], orx_valid, orx_pair, orx_over);
+    end
+  end
+
   // Drives i_rst_n low for the given clocks and returns on the edge that
   // drives it high, so the caller's next drive lands in the first cycle out.
   task automatic reset_dut(int clocks);
@@ -223,37 +273,51 @@ module ozk_tb_top
     foreach (sink[c]) sink[c].checking = enable;
   endfunction
 
+  // Each test runs from its own initial block once test_start is set. The
+  // count of blocks that took the name catches an unknown or doubled test.
+  `define OZK_TB_TEST(NAME, CALL) \
+  initial begin \
+    wait (test_start); \
+    if (test_name == NAME) begin \
+      tests_matched++; \
+      CALL; \
+    end \
+  end
+
   `include "ozk_tb_checks.svh"
   `include "ozk_tb_registers.svh"
-  `include "ozk_tb_test_bypass.svh"
-  `include "ozk_tb_test_peak_limit.svh"
-  `include "ozk_tb_test_reset.svh"
-  `include "ozk_tb_test_regs.svh"
-  `include "ozk_tb_test_plant.svh"
+  `include "ozk_tb_identify_tasks.svh"
+  `include "ozk_tb_tests.svh"
+
+  `undef OZK_TB_TEST
 
   initial begin
     errors = 0;
-    rst_n  = 1'b0;
+    info_fd = 0;
+    trace_fd = 0;
+    phase_fd = 0;
+    tracing = 1'b0;
+    chain = 0;
+    test_start = 1'b0;
+    tests_matched = 0;
+    rst_n = 1'b0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "none";
     if (!$value$plusargs("NAME=%s", report_name)) report_name = {"top_", test_name};
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 200000;
+    if (!$value$plusargs("CASES=%s", case_dir)) case_dir = "dv/tests/cases";
 
     @(posedge clk);
     reset_dut(8);
     @(posedge clk);
     set_sink_checking(1'b1);
 
-    case (test_name)
-      "bypass": test_bypass();
-      "peak_limit": test_peak_limit();
-      "reset": test_reset();
-      "regs": test_regs();
-      "plant": test_plant();
-      default: begin
-        $display("FAIL %s: unknown test", report_name);
-        $fatal(1, "unknown test");
-      end
-    endcase
+    test_start = 1'b1;
+    @(posedge clk);
+    if (tests_matched != 1) begin
+      $display("FAIL %s: test %s matched %0d entries of the test list", report_name, test_name,
+               tests_matched);
+      $fatal(1, "unknown test");
+    end
   end
 
 endmodule
