@@ -1,4 +1,4 @@
-# identification tests that leave the alignment to the estimate, on the identify build
+# identification tests that leave the alignment to the estimate, on the Macro build of the top-level harness
 
 ALIGN_PLAIN := align_sweep noise_gain step_bound
 ALIGN_SCORED := auto_step align_loop40 align_loop20 peak_full peak_backoff
@@ -8,21 +8,21 @@ ALIGN_INPUTS := $(IDENTIFY_INPUTS) $(IDENTIFY_CASES)/align_truth.txt $(IDENTIFY_
 # $(1) test, $(2) folder, $(3) cycle limit; a failed run is still scored for its figures
 define align_sim
 	@rm -rf $(2) && mkdir -p $(2)
-	-cd $(2) && $(abspath $(IDENTIFY_BIN)) +TEST=$(1) +CASES=$(abspath $(IDENTIFY_CASES)) \
+	-cd $(2) && $(abspath $(TOP_TB_MACRO)) +TEST=$(1) +NAME=identify_$(1) +CASES=$(abspath $(IDENTIFY_CASES)) \
 	  +MAX_CYCLES=$(3) $(IDENTIFY_RUN_FLAGS) > sim.log 2>&1; grep -E '^(PASS|FAIL|DONE|error)' $(2)/sim.log
 endef
 
 # $(1) test, $(2) cycle limit
 define align_plain_rule
 .PHONY: test-identify_$(1)
-test-identify_$(1): $(IDENTIFY_BIN) $(ALIGN_INPUTS)
+test-identify_$(1): $(TOP_TB_MACRO) $(ALIGN_INPUTS)
 	$(call align_sim,$(1),$(IDENTIFY_DIR)/$(1),$(2))
 	@grep -q '^PASS identify_$(1):' $(IDENTIFY_DIR)/$(1)/sim.log
 endef
 
 define align_scored_rule
 .PHONY: test-identify_$(1)
-test-identify_$(1): $(IDENTIFY_BIN) $(ALIGN_INPUTS)
+test-identify_$(1): $(TOP_TB_MACRO) $(ALIGN_INPUTS)
 	$(call align_sim,$(1),$(IDENTIFY_DIR)/$(1),$(2))
 	$(PYTHON) dv/tb/identify/score_align.py $(1) $(IDENTIFY_DIR)/$(1)
 endef
@@ -37,7 +37,7 @@ $(eval $(call align_scored_rule,peak_backoff,1000000))
 
 # the 20 dB run is judged against a 40 dB run of its own
 .PHONY: test-identify_align_loop20
-test-identify_align_loop20: $(IDENTIFY_BIN) $(ALIGN_INPUTS)
+test-identify_align_loop20: $(TOP_TB_MACRO) $(ALIGN_INPUTS)
 	$(call align_sim,align_loop40,$(IDENTIFY_DIR)/align_loop20_reference,1000000)
 	$(call align_sim,align_loop20,$(IDENTIFY_DIR)/align_loop20,2000000)
 	$(PYTHON) dv/tb/identify/score_align.py align_loop20 $(IDENTIFY_DIR)/align_loop20 \

@@ -1,0 +1,53 @@
+// test list, in name order: the file that holds a test, then its name and call
+
+`include "ozk_tb_test_bypass.svh"
+`OZK_TB_TEST("bypass", test_bypass())
+
+`include "ozk_tb_test_peak_limit.svh"
+`OZK_TB_TEST("peak_limit", test_peak_limit())
+
+`include "ozk_tb_test_plant.svh"
+`OZK_TB_TEST("plant", test_plant())
+
+`include "ozk_tb_test_regs.svh"
+`OZK_TB_TEST("regs", test_regs())
+
+`include "ozk_tb_test_reset.svh"
+`OZK_TB_TEST("reset", test_reset())
+
+// Macro only
+`ifndef OZK_TB_SMALL
+
+`include "ozk_tb_align_tasks.svh"
+`include "ozk_tb_identify_tests.svh"
+`OZK_TB_TEST("abort", test_abort())
+`OZK_TB_TEST("average", test_average())
+`OZK_TB_TEST("bitexact", test_bitexact())
+`OZK_TB_TEST("clocks", test_clocks())
+`OZK_TB_TEST("diverge", test_diverge())
+`OZK_TB_TEST("gain", test_identify(1'b1))
+`OZK_TB_TEST("linear", test_identify(1'b0))
+`OZK_TB_TEST("rollback", test_rollback())
+`OZK_TB_TEST("selection", test_selection())
+
+`include "ozk_tb_test_align_loop.svh"
+`OZK_TB_TEST("align_loop20", test_align_loop(20.0, 6))
+`OZK_TB_TEST("align_loop40", test_align_loop(40.0, 3))
+
+`include "ozk_tb_test_align_sweep.svh"
+`OZK_TB_TEST("align_sweep", test_align_sweep())
+
+`include "ozk_tb_test_auto_step.svh"
+`OZK_TB_TEST("auto_step", test_auto_step())
+
+`include "ozk_tb_test_noise_gain.svh"
+`OZK_TB_TEST("noise_gain", test_noise_gain())
+
+`include "ozk_tb_test_column_scale.svh"
+`OZK_TB_TEST("peak_backoff", test_column_scale(20.0))
+`OZK_TB_TEST("peak_full", test_column_scale(0.0))
+
+`include "ozk_tb_test_step_bound.svh"
+`OZK_TB_TEST("step_bound", test_step_bound())
+
+`endif
