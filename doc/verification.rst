@@ -735,8 +735,33 @@ commit, against the desired signal at the plant's true delay.
 ==========================================  ==============  =========================================
 Figure                                      Target          Measured
 ==========================================  ==============  =========================================
-identification clocks, N = 8,192, K = 8,    800,000         718,548 (JOB_CLOCKS 718,547), committed
-L = 16 (``make test-identify_clocks``)
+identification clocks, N = 8,192, K = 8,    800,000         743,628 (JOB_CLOCKS 743,627), committed,
+L = 16, alignment estimated                                 alignment estimated
+(``make test-identify_clocks``)
+estimated delay against the plant in the    0.005 samples   -0.0106 (fails), c 0.007 % (limit 0.2 %)
+same run
+estimated delay, fraction 0 to 0.95,         0.005 samples   0.0205 at 0.80 (fails), 7 of 20 over
+N = 2,048 (``identify_align_sweep``)
+delay 90 and 105 in a window of 90 to 105,   found,          found, refused with ERR_OUT_OF_WINDOW
+89 and 106 outside                           refused         and KNOWN cleared
+averaging gain on noise alone, L = 2 to 64   0.5 dB          -0.059 dB at worst (18.11 dB at L = 64)
+(``identify_noise_gain``)
+automatic step against the model's           Q4.12 and       0.98962 against 0.99643 (fails),
+2/(Jmin + Jmax) (``identify_auto_step``)     Q3.13 steps     0.99084 against 0.99143 (fails)
+closed-loop NMSE, alignment estimated,       -40 dB          -35.0 dB (fails), ACLR -63.7 dB, -54.6 dB
+40 dB ORx SNR, L = 8                                         without the PA output's 0.062-sample lag
+(``identify_align_loop40``)
+closed-loop NMSE, alignment estimated,       +3 dB           -35.6 dB, 0.6 dB better than its 40 dB
+20 dB ORx SNR, L = 64, against 40 dB                         run, ACLR -63.9 dB
+(``identify_align_loop20``)
+closed-loop NMSE, peak at full scale         -40 dB          -31.6 dB (fails), ACLR -42.8 dB
+(``identify_peak_full``)
+closed-loop NMSE, peak 20 dB below full      -40 dB          -32.9 dB (fails), ACLR -62.8 dB, -47.1 dB
+scale (``identify_peak_backoff``)                            without the 0.079-sample lag
+correlator saturation count, both peak       0               not readable (fails)
+tests
+steps 1.9 and 2.5 times 1/Jmax               model's         none; one rerun in iteration 2, as the
+(``identify_step_bound``)                    detections      model
 closed-loop NMSE, linear law, K = 6, L = 8  -40 dB          -56.0 dB, ACLR -63.4 dB
 at 40 dB ORx SNR (``identify_linear``)
 closed-loop NMSE, gain law, same settings   -40 dB          -56.3 dB, ACLR -63.8 dB
@@ -753,7 +778,10 @@ divergence at 1.5, 3 and 5 times 1/Jmax     none, one       none; one rerun then
 (``identify_diverge``)                      halving, abort  rollback; one rerun then ERR_DIVERGED
 ==========================================  ==============  =========================================
 
-The 20 dB SNR case with L = 64 has not been run. ``identify_linear`` fails
+The 20 dB SNR case with L = 64 is ``identify_align_loop20``. The tests that
+estimate the alignment miss the 0.005-sample limit by up to 0.02 samples, and
+their closed loop sits near -35 dB because the PA output keeps a fractional
+lag of about 0.06 samples (see the known issues). ``identify_linear`` fails
 only on its 0.1 dB comparison of the candidate NMSE register with the
 model, which aligns the capture with its own fractional-delay filter rather
 than the RTL's Farrow taps. ``identify_abort`` fails in its ownership

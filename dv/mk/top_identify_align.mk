@@ -9,7 +9,7 @@ ALIGN_INPUTS := $(IDENTIFY_INPUTS) $(IDENTIFY_CASES)/align_truth.txt $(IDENTIFY_
 define align_sim
 	@rm -rf $(2) && mkdir -p $(2)
 	-cd $(2) && $(abspath $(TOP_TB_MACRO)) +TEST=$(1) +NAME=identify_$(1) +CASES=$(abspath $(IDENTIFY_CASES)) \
-	  +MAX_CYCLES=$(3) $(IDENTIFY_RUN_FLAGS) > sim.log 2>&1; grep -E '^(PASS|FAIL|DONE|error)' $(2)/sim.log
+	  +MAX_CYCLES=$(3) $(IDENTIFY_RUN_FLAGS) > sim.log 2>&1; grep -E '^(PASS|FAIL|DONE|error)' sim.log
 endef
 
 # $(1) test, $(2) cycle limit
