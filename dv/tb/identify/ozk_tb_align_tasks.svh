@@ -171,7 +171,7 @@
   task automatic identify_until(input phase_e phase, input longint unsigned limit,
                                 output err_e result);
     clear_hooks();
-    abort_phase = phase;
+    abort_phase = int'(phase);
     start_job(JOB_IDENTIFY, chain);
     wait_job(limit, 1'b1, result);
     read_log();

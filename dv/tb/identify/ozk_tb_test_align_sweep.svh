@@ -77,7 +77,7 @@
       end
       if (phase_seen[PHASE_UPDATE]) fail($sformatf("delay %0d outside the window: update pass ran", edge_delays[n]));
       if (!last_irq_status[IRQ_JOB_ERROR]) fail($sformatf("delay %0d outside the window: no JOB_ERROR", edge_delays[n]));
-      if (!log_has(ERR_OUT_OF_WINDOW, PHASE_ALIGN)) begin
+      if (!log_has(ERR_OUT_OF_WINDOW, int'(PHASE_ALIGN))) begin
         fail($sformatf("delay %0d outside the window: no ERR_OUT_OF_WINDOW entry in PHASE_ALIGN",
                        edge_delays[n]));
       end
