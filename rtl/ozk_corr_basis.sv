@@ -19,7 +19,8 @@ module ozk_corr_basis
     output logic                   o_last,
     output iq_t       [COEFFS-1:0] o_column,
     output adapt_iq_t              o_r,
-    output logic                   o_saturated
+    output logic                   o_saturated,
+    output mag_t                   o_peak
 );
 
   localparam int POWERS = 1 << POWER_W;
@@ -33,6 +34,7 @@ module ozk_corr_basis
   localparam int LEADING_W = $clog2(MAG_W + 1);
   localparam int POWER_STAGES = 4;
   localparam int X_DELAY = CORDIC_LATENCY + 1 + POWER_STAGES;
+  localparam int PEAK_TAP = CORDIC_LATENCY - 1;
   localparam int LATENCY = X_DELAY + 6;
 
   // mantissa in [1/2, 1) with its top bit set, value mantissa * 2^(exponent - 16)
@@ -161,6 +163,56 @@ module ozk_corr_basis
       x_pipe_r[stage] <= x_pipe_r[stage-1];
     end
   end
+
+  // reference peak
+  // The component magnitudes take part because the CORDIC magnitude can fall
+  // an LSB or two below |I| or |Q|, and the column bound needs both.
+  logic peak_abs_valid_r;
+  logic peak_abs_first_r;
+  mag_t peak_abs_i_r;
+  mag_t peak_abs_q_r;
+  mag_t peak_abs_mag_r;
+  logic peak_pair_valid_r;
+  logic peak_pair_first_r;
+  mag_t peak_pair_component_r;
+  mag_t peak_pair_mag_r;
+  logic peak_sample_valid_r;
+  logic peak_sample_first_r;
+  mag_t peak_sample_r;
+  mag_t peak_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      peak_abs_valid_r <= 1'b0;
+      peak_pair_valid_r <= 1'b0;
+      peak_sample_valid_r <= 1'b0;
+      peak_r <= '0;
+    end else begin
+      peak_abs_valid_r <= valid_pipe_r[PEAK_TAP];
+      peak_pair_valid_r <= peak_abs_valid_r;
+      peak_sample_valid_r <= peak_pair_valid_r;
+      if (peak_sample_valid_r) begin
+        peak_r <= peak_sample_first_r || peak_sample_r > peak_r ? peak_sample_r : peak_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    peak_abs_first_r <= first_pipe_r[PEAK_TAP];
+    peak_abs_i_r <= x_pipe_r[PEAK_TAP].i[SAMPLE_W-1] ? mag_t'(-x_pipe_r[PEAK_TAP].i) :
+        mag_t'(x_pipe_r[PEAK_TAP].i);
+    peak_abs_q_r <= x_pipe_r[PEAK_TAP].q[SAMPLE_W-1] ? mag_t'(-x_pipe_r[PEAK_TAP].q) :
+        mag_t'(x_pipe_r[PEAK_TAP].q);
+    peak_abs_mag_r <= magnitude;
+    peak_pair_first_r <= peak_abs_first_r;
+    peak_pair_component_r <= peak_abs_i_r > peak_abs_q_r ? peak_abs_i_r : peak_abs_q_r;
+    peak_pair_mag_r <= peak_abs_mag_r;
+    peak_sample_first_r <= peak_pair_first_r;
+    peak_sample_r <= peak_pair_component_r > peak_pair_mag_r ? peak_pair_component_r :
+        peak_pair_mag_r;
+  end
+
+  assign o_peak = peak_r;
 
   // tap line
   // The first sample of a pass clears the history, so samples before index 0
@@ -367,6 +419,10 @@ module ozk_corr_basis
 
   a_column_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(o_column));
+
+  a_peak_before_columns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && o_last |-> !peak_abs_valid_r && !peak_pair_valid_r && !peak_sample_valid_r);
 
   a_power_normalized :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

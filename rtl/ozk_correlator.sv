@@ -13,11 +13,11 @@ module ozk_correlator
     input  logic        [                 3:0] i_log2_n,
     input  branch_cfg_t [    MAX_BRANCHES-1:0] i_branch_cfg,
     input  coeff_map_t  [          COEFFS-1:0] i_coeff_map,
-    input  col_shift_t  [          COEFFS-1:0] i_col_shift,
     output logic                               o_busy,
     output logic                               o_done,
     output logic        [     CORR_PASS_W-1:0] o_pass_index,
     output logic        [CORR_SAT_COUNT_W-1:0] o_sat_count,
+    output col_shift_t  [          COEFFS-1:0] o_col_shift,
 
     output cap_req_t o_cap_req,
     input  cap_rsp_t i_cap_rsp,
@@ -39,12 +39,14 @@ module ozk_correlator
   localparam int RHS_FRAC = SAMPLE_W - 1 + ADAPT_W - 2;
   localparam logic [CORR_PASS_W-1:0] RHS_PASS = CORR_PASS_W'(CORR_GRAM_PASSES);
   localparam logic [CORR_PASS_W-1:0] LAST_GRAM_PASS = CORR_PASS_W'(CORR_GRAM_PASSES - 1);
+  localparam logic [CORR_PASS_W-1:0] PEAK_PASS = CORR_PASS_W'(CORR_PASSES);
 
   typedef enum logic [2:0] {
     ST_IDLE,
     ST_RUN,
     ST_WAIT,
     ST_READ,
+    ST_SCALE,
     ST_FLUSH,
     ST_ABORT
   } state_e;
@@ -80,17 +82,22 @@ module ozk_correlator
   logic [3:0] log2_n_r;
   branch_cfg_t [MAX_BRANCHES-1:0] branch_cfg_r;
   coeff_map_t [COEFFS-1:0] coeff_map_r;
-  col_shift_t [COEFFS-1:0] col_shift_r;
   logic [COEFFS-1:0] enabled;
+  logic scale_valid_r;
 
   logic accept;
   logic rhs_pass;
+  logic peak_pass;
   logic diagonal_tile;
   logic [1:0] row_tile;
   logic [1:0] col_tile;
   logic [COUNT_W-1:0] samples;
   logic [CAP_ADDR_W:0] words;
   logic reader_start;
+  logic scale_start;
+  logic scale_done;
+  logic basis_valid;
+  logic basis_last;
   logic reader_ready;
   logic reader_idle;
   logic take;
@@ -111,6 +118,7 @@ module ozk_correlator
 
   assign accept = i_start && state_r == ST_IDLE;
   assign rhs_pass = pass_r == RHS_PASS;
+  assign peak_pass = pass_r == PEAK_PASS;
   assign row_tile = tile_row(pass_r);
   assign col_tile = tile_col(pass_r);
   assign diagonal_tile = row_tile == col_tile;
@@ -126,7 +134,6 @@ module ozk_correlator
       first_pass_r <= i_gram ? '0 : RHS_PASS;
       branch_cfg_r <= i_branch_cfg;
       coeff_map_r <= i_coeff_map;
-      col_shift_r <= i_col_shift;
     end
   end
 
@@ -141,6 +148,7 @@ module ozk_correlator
       read_row_r == (diagonal_tile && !rhs_pass ? read_col_r : 3'(TILE - 1));
   assign more_passes = pass_r < LAST_GRAM_PASS || (pass_r == LAST_GRAM_PASS && rhs_r);
   assign next_pass = pass_r == LAST_GRAM_PASS ? RHS_PASS : pass_r + CORR_PASS_W'(1);
+  // A Gram run, or a run with no exponents yet, opens with a peak pass.
   // The reader is cleared on the clock after a pass starts, and words left
   // over from an abort must not be taken before that.
   assign take = state_r == ST_RUN && !reader_start && reader_ready && taken_r != samples;
@@ -154,8 +162,10 @@ module ozk_correlator
       read_col_r <= '0;
       drain_r <= '0;
       reader_start <= 1'b0;
+      scale_start <= 1'b0;
       o_done <= 1'b0;
     end else begin
+      scale_start <= 1'b0;
       reader_start <= 1'b0;
       o_done <= 1'b0;
       case (state_r)
@@ -163,7 +173,7 @@ module ozk_correlator
           if (accept) begin
             if (i_gram || i_rhs) begin
               state_r <= ST_RUN;
-              pass_r <= i_gram ? '0 : RHS_PASS;
+              pass_r <= i_gram || !scale_valid_r ? PEAK_PASS : RHS_PASS;
               taken_r <= '0;
               reader_start <= 1'b1;
             end else begin
@@ -180,7 +190,12 @@ module ozk_correlator
           end
         end
         ST_WAIT: begin
-          if (tile_last_done) begin
+          if (peak_pass) begin
+            if (basis_valid && basis_last) begin
+              state_r <= ST_SCALE;
+              scale_start <= 1'b1;
+            end
+          end else if (tile_last_done) begin
             state_r <= ST_READ;
             read_row_r <= '0;
             read_col_r <= '0;
@@ -203,6 +218,14 @@ module ozk_correlator
             read_row_r <= read_row_r + 3'd1;
           end
         end
+        ST_SCALE: begin
+          if (scale_done) begin
+            state_r <= ST_RUN;
+            pass_r <= first_pass_r;
+            taken_r <= '0;
+            reader_start <= 1'b1;
+          end
+        end
         ST_FLUSH: begin
           if (read_valid_r == '0 && !o_gram_we) begin
             state_r <= ST_IDLE;
@@ -223,6 +246,7 @@ module ozk_correlator
         state_r <= ST_ABORT;
         drain_r <= '0;
         reader_start <= 1'b0;
+        scale_start <= 1'b0;
       end
     end
   end
@@ -249,19 +273,18 @@ module ozk_correlator
   );
 
   // basis columns
-  logic basis_valid;
   logic basis_first;
-  logic basis_last;
   iq_t [COEFFS-1:0] column;
   adapt_iq_t basis_r;
   logic saturated;
+  mag_t peak;
 
   ozk_corr_basis u_basis (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_branch_cfg(branch_cfg_r),
       .i_coeff_map (coeff_map_r),
-      .i_col_shift (col_shift_r),
+      .i_col_shift (o_col_shift),
       .i_valid     (take),
       .i_first     (taken_r == '0),
       .i_last      (taken_r == samples - COUNT_W'(1)),
@@ -272,8 +295,28 @@ module ozk_correlator
       .o_last      (basis_last),
       .o_column    (column),
       .o_r         (basis_r),
-      .o_saturated (saturated)
+      .o_saturated (saturated),
+      .o_peak      (peak)
   );
+
+  // column exponents from the peak, held for later runs
+  ozk_corr_scale u_scale (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (scale_start),
+      .i_peak     (peak),
+      .i_coeff_map(coeff_map_r),
+      .o_done     (scale_done),
+      .o_col_shift(o_col_shift)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scale_valid_r <= 1'b0;
+    end else if (scale_done) begin
+      scale_valid_r <= 1'b1;
+    end
+  end
 
   // every pass rebuilds the same columns, so only the first one is counted
   always_ff @(posedge i_clk) begin
@@ -296,7 +339,7 @@ module ozk_correlator
       .i_rhs       (rhs_pass),
       .i_tile_row  (row_tile),
       .i_tile_col  (col_tile),
-      .i_valid     (basis_valid),
+      .i_valid     (basis_valid && !peak_pass),
       .i_first     (basis_first),
       .i_last      (basis_last),
       .i_column    (column),
@@ -435,6 +478,13 @@ module ozk_correlator
   a_log2_n_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       accept |-> i_log2_n >= 4'(MIN_LOG2_N) && i_log2_n <= 4'(MAX_LOG2_N));
+
+  a_scale_in_peak_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      scale_done |-> state_r == ST_SCALE || state_r == ST_ABORT);
+
+  a_no_accumulate_in_peak_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) peak_pass |-> !tile_accumulate);
 
   a_rhs_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

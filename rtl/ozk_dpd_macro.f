@@ -59,6 +59,7 @@ rtl/ozk_solver.sv
 rtl/ozk_lut_gen.sv
 rtl/ozk_corr_reader.sv
 rtl/ozk_corr_basis.sv
+rtl/ozk_corr_scale.sv
 rtl/ozk_corr_lane.sv
 rtl/ozk_corr_tile.sv
 rtl/ozk_correlator.sv

@@ -278,7 +278,7 @@ package ozk_pkg;
   localparam int GRAM_TRIANGLE = COEFFS * (COEFFS + 1) / 2;
   localparam int GRAM_DEPTH = GRAM_TRIANGLE + COEFFS;
   localparam int GRAM_ADDR_W = 10;
-  localparam int COL_SHIFT_W = 6;
+  localparam int COL_SHIFT_W = 8;
   typedef logic signed [COL_SHIFT_W-1:0] col_shift_t;
 
   // correlator: 10 tile passes of H^H H, then the H^H r pass

@@ -225,14 +225,10 @@ module ozk_seq_fit
 
   assign o_phase = fail_r ? phase_r : phase_nxt;
 
-  // basis scaling, one bit per power
-  col_shift_t [COEFFS-1:0] col_shift;
+  // branch configuration of the correlator
   branch_cfg_t [MAX_BRANCHES-1:0] corr_branch_cfg;
 
   always_comb begin
-    for (int j = 0; j < COEFFS; j++) begin
-      col_shift[j] = col_shift_t'(i_coeff_map[j].power);
-    end
     corr_branch_cfg = '0;
     for (int k = 0; k < BRANCHES; k++) begin
       corr_branch_cfg[k] = i_branch_cfg[k];
@@ -249,6 +245,7 @@ module ozk_seq_fit
   logic [CORR_SAT_COUNT_W-1:0] corr_sat_count;
   /* verilator lint_on UNUSEDSIGNAL */
   cap_mem_e corr_rhs_mem;
+  col_shift_t [COEFFS-1:0] col_shift;
 
   assign corr_rhs_mem = i_start ? i_rhs_mem : rhs_mem_r;
 
@@ -263,11 +260,11 @@ module ozk_seq_fit
       .i_log2_n    (i_log2_n),
       .i_branch_cfg(corr_branch_cfg),
       .i_coeff_map (i_coeff_map),
-      .i_col_shift (col_shift),
       .o_busy      (corr_busy),
       .o_done      (corr_done),
       .o_pass_index(corr_pass_index),
       .o_sat_count (corr_sat_count),
+      .o_col_shift (col_shift),
       .o_cap_req   (o_cap_req),
       .i_cap_rsp   (i_cap_rsp),
       .o_gram_we   (corr_gram_we),

@@ -1,7 +1,7 @@
 TESTS += correlator_unit
 
 CORRELATOR_RTL := rtl/ozk_pkg.sv rtl/ozk_fp_pkg.sv rtl/ozk_cordic_mag.sv rtl/ozk_fp_from_fixed.sv \
-  rtl/ozk_corr_reader.sv rtl/ozk_corr_basis.sv rtl/ozk_corr_lane.sv rtl/ozk_corr_tile.sv \
+  rtl/ozk_corr_reader.sv rtl/ozk_corr_basis.sv rtl/ozk_corr_scale.sv rtl/ozk_corr_lane.sv rtl/ozk_corr_tile.sv \
   rtl/ozk_correlator.sv
 CORRELATOR_UNIT_DIR := $(BUILD)/correlator_unit
 

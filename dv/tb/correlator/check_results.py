@@ -1,11 +1,18 @@
 import argparse
 import json
+import os
 import sys
 from pathlib import Path
 
 import numpy as np
 
-import corr_model as model
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+
+from ozk_model import corr as model  # noqa: E402
+
+# limits of the drive sweep
+GRAM_ERROR_LIMIT = 1.0e-3
+LAG0_PEAK_MIN = 4096
 
 def parse(path):
     cases = {}
@@ -18,7 +25,7 @@ def parse(path):
         if fields[0] == "CASE":
             current = int(fields[1])
             stats = dict(zip(fields[2::2], (int(v) for v in fields[3::2])))
-            cases[current] = {"stats": stats, "writes": {}, "ended": False}
+            cases[current] = {"stats": stats, "writes": {}, "shifts": {}, "ended": False}
         elif fields[0] == "STATS":
             cases[current]["stats"].update(zip(fields[1::2], (int(v) for v in fields[2::2])))
         elif fields[0] == "W":
@@ -26,6 +33,8 @@ def parse(path):
             re = np.uint32(int(fields[3], 16)).view(np.float32)
             im = np.uint32(int(fields[4], 16)).view(np.float32)
             cases[current]["writes"][address] = (count, re, im)
+        elif fields[0] == "S":
+            cases[current]["shifts"][int(fields[1])] = int(fields[2])
         elif fields[0] == "END":
             cases[int(fields[1])]["ended"] = True
         elif fields[0] == "FINISHED":
@@ -50,13 +59,18 @@ def check_case(number, info, data, result):
     coeff_map = info["coeff_map"]
     log2_n = info["log2_n"]
     x_i, x_q, r_i, r_q = data["x_i"], data["x_q"], data["r_i"], data["r_q"]
-    delay, lag, shifts = data["delay"], data["lag"], data["shifts"]
+    delay, lag = data["delay"], data["lag"]
+    shifts = model.column_shifts(model.reference_peak(x_i, x_q), coeff_map)
     h_i, h_q, saturated = model.columns(x_i, x_q, delay, lag, coeff_map, shifts)
+
+    got_shifts = [result["shifts"].get(j) for j in range(model.COEFFS)]
+    if got_shifts != [int(v) for v in shifts]:
+        failures.append(f"column exponents {got_shifts}, expected {[int(v) for v in shifts]}")
 
     expected = {}
     if info["gram"]:
         expected.update(model.gram_entries(h_i, h_q, coeff_map, log2_n))
-    if info["rhs"]:
+    if info["rhs"] or info["event"] == "rhs":
         expected.update(model.rhs_entries(h_i, h_q, r_i, r_q))
 
     writes = result["writes"]
@@ -81,10 +95,13 @@ def check_case(number, info, data, result):
     saturated_samples = int(np.count_nonzero(saturated))
     if stats["sat"] != min(saturated_samples, 65535):
         failures.append(f"saturation count {stats['sat']}, expected {saturated_samples}")
+    if saturated_samples != 0:
+        failures.append(f"{saturated_samples} samples with a saturated column")
     for key in ("stray", "protocol"):
         if stats[key] != 0:
             failures.append(f"{key} {stats[key]}")
-    if stats["dones"] != 1 or stats["busy"] != 0:
+    expected_dones = 2 if info["event"] == "rhs" else 1
+    if stats["dones"] != expected_dones or stats["busy"] != 0:
         failures.append(f"dones {stats['dones']} busy {stats['busy']}")
     if stats["clocks"] < 0:
         failures.append("no done")
@@ -108,12 +125,35 @@ def check_case(number, info, data, result):
         ideal_gram = ideal.conj().T @ ideal
         sub = np.ix_(keep, keep)
         figures.append(f"gram rel err {relative_error(gram[sub], ideal_gram[sub]):.2e}")
-    if info["rhs"]:
+        # the loss from truncation and scaling alone, against the same magnitudes
+        same = model.cordic_columns(x_i, x_q, delay, lag, coeff_map, shifts)
+        same_gram = same.conj().T @ same
+        same_error = relative_error(gram[sub], same_gram[sub])
+        figures.append(f"vs cordic {same_error:.2e}")
+        if same_error > GRAM_ERROR_LIMIT:
+            failures.append(f"Gram error {same_error:.2e} against the CORDIC basis, limit {GRAM_ERROR_LIMIT}")
+        # Each column is checked on its own in the drive sweep, so that a weak
+        # column cannot hide behind the strong ones. The other cases carry corner
+        # samples far above the rest of the signal, which set the exponents.
+        diagonal = np.array([abs(gram[j, j] - same_gram[j, j]) / abs(same_gram[j, j]) for j in keep])
+        figures.append(f"diag {diagonal.max():.2e}")
+        if info["drive"] <= 0 and diagonal.max() > GRAM_ERROR_LIMIT:
+            failures.append(f"diagonal error {diagonal.max():.2e} in column {keep[int(np.argmax(diagonal))]}")
+    if info["rhs"] or info["event"] == "rhs":
         rhs = np.array([complex(float(writes.get(528 + j, (0, 0.0, 0.0))[1]),
                                 float(writes.get(528 + j, (0, 0.0, 0.0))[2])) for j in range(model.COEFFS)])
         r = (r_i + 1j * r_q) / 65536.0
         ideal_rhs = ideal.conj().T @ r
         figures.append(f"rhs rel err {relative_error(rhs[keep], ideal_rhs[keep]):.2e}")
+    # every lag-0 column reaches the top quarter of its range in I or Q
+    if info["drive"] <= 0:
+        lag0 = [j for j in range(model.COEFFS) if model.enabled(coeff_map[j]) and lag[coeff_map[j]["branch"]] == 0]
+        peaks = [int(max(np.max(np.abs(h_i[:, j])), np.max(np.abs(h_q[:, j])))) for j in lag0]
+        low = min(peaks)
+        figures.append(f"lag-0 peak min {low}")
+        if low < LAG0_PEAK_MIN:
+            failures.append(f"lag-0 column peak {low}, below {LAG0_PEAK_MIN}")
+    figures.append(f"shifts {min(shifts)}..{max(shifts)}")
     return failures, saturated_samples, figures
 
 

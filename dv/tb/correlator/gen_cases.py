@@ -1,10 +1,14 @@
 import argparse
 import json
+import os
+import sys
 from pathlib import Path
 
 import numpy as np
 
-import corr_model as model
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+
+from ozk_model import corr as model  # noqa: E402
 
 CAP_WORDS = 1024
 WORD_SAMPLES = 8
@@ -12,14 +16,20 @@ PLAY_MAX = (1 << 17) - 1
 PLAY_MIN = -(1 << 17)
 
 # name, log2 N, gram, rhs, PLAY buffer (1 or 2), grant percent, drive, event, event clock, seed
+# A negative drive is the peak back-off in dB of a clipped signal.
 CASES = [
     ("mixed", 10, 1, 1, 2, 50, 0.30, "start", 4000, 11),
     ("rhs_low_drive", 10, 0, 1, 1, 30, 0.02, "none", 0, 12),
     ("gram_abort", 10, 1, 0, 1, 70, 0.25, "abort", 3000, 13),
     ("reset_mid_run", 11, 1, 1, 1, 100, 0.30, "reset", 5000, 14),
     ("clocks_8192", 13, 1, 1, 2, 100, 0.30, "none", 0, 15),
-    ("rhs_8192", 13, 0, 1, 1, 100, 0.30, "none", 0, 16),
+    ("rhs_8192", 13, 1, 0, 1, 100, 0.30, "rhs", 0, 16),
+    ("peak_0db", 10, 1, 1, 1, 60, -0.0, "none", 0, 17),
+    ("peak_10db", 10, 1, 1, 2, 100, -10.0, "none", 0, 18),
+    ("peak_20db", 10, 1, 1, 1, 40, -20.0, "none", 0, 19),
+    ("peak_30db", 10, 1, 1, 2, 100, -30.0, "none", 0, 20),
 ]
+CREST_DB = 8.0
 
 
 def signal(rng, count, drive):
@@ -32,6 +42,17 @@ def signal(rng, count, drive):
     x_i[20], x_q[20] = model.SAMPLE_MIN, model.SAMPLE_MIN
     x_i[21], x_q[21] = model.SAMPLE_MAX, model.SAMPLE_MIN
     x_i[22], x_q[22] = 1, 0
+    return x_i, x_q
+
+
+def clipped(rng, count, backoff_db):
+    """Gaussian signal clipped to CREST_DB and scaled to a peak backoff_db below full scale."""
+    x = rng.standard_normal(count) + 1j * rng.standard_normal(count)
+    limit = np.sqrt(np.mean(np.abs(x) ** 2)) * 10 ** (CREST_DB / 20)
+    x = np.where(np.abs(x) > limit, x * limit / np.maximum(np.abs(x), 1e-30), x)
+    x *= (model.SAMPLE_MAX / 32768) * 10 ** (backoff_db / 20) / np.max(np.abs(x))
+    x_i = np.clip(np.round(x.real * 32768), model.SAMPLE_MIN, model.SAMPLE_MAX).astype(np.int64)
+    x_q = np.clip(np.round(x.imag * 32768), model.SAMPLE_MIN, model.SAMPLE_MAX).astype(np.int64)
     return x_i, x_q
 
 
@@ -50,16 +71,6 @@ def configuration(rng):
     coeff_map[30]["power"] = 7
     coeff_map[31]["power"] = 0
     return delay, lag, coeff_map
-
-
-def column_shifts(x, delay, lag, coeff_map):
-    ideal = model.ideal_columns(x, delay, lag, coeff_map, np.zeros(model.COEFFS, np.int64))
-    shifts = np.zeros(model.COEFFS, np.int64)
-    for j in range(model.COEFFS):
-        peak = max(np.max(np.abs(ideal[:, j].real)), np.max(np.abs(ideal[:, j].imag)))
-        if peak > 0:
-            shifts[j] = int(np.clip(np.floor(np.log2(0.9 / peak)), -32, 31))
-    return shifts
 
 
 def pack_words(i, q, width):
@@ -87,14 +98,15 @@ def main():
     for number, (name, log2_n, gram, rhs, play, grant, drive, event, event_clock, seed) in enumerate(CASES):
         rng = np.random.default_rng(seed)
         count = 1 << log2_n
-        x_i, x_q = signal(rng, count, drive)
+        if drive > 0:
+            x_i, x_q = signal(rng, count, drive)
+        else:
+            x_i, x_q = clipped(rng, count, drive)
         r_i = np.clip(np.round(rng.standard_normal(count) * 0.4 * 65536), PLAY_MIN, PLAY_MAX).astype(np.int64)
         r_q = np.clip(np.round(rng.standard_normal(count) * 0.4 * 65536), PLAY_MIN, PLAY_MAX).astype(np.int64)
         r_i[30], r_q[30] = PLAY_MIN, PLAY_MAX
         delay, lag, coeff_map = configuration(rng)
-        shifts = column_shifts((x_i + 1j * x_q) / 32768, delay, lag, coeff_map)
-        if name == "mixed":
-            shifts[2] += 2
+        shifts = model.column_shifts(model.reference_peak(x_i, x_q), coeff_map)
         ref_words = pack_words(x_i, x_q, 16)
         play_words = pack_words(r_i, r_q, 18)
         blank = [0] * CAP_WORDS
@@ -102,16 +114,15 @@ def main():
         for buffer in (1, 2):
             words = play_words if buffer == play else blank
             (out / f"case{number}_play{buffer - 1}.hex").write_text("".join(f"{w:072x}\n" for w in words))
-        events = {"none": 0, "start": 1, "abort": 2, "reset": 3}
+        events = {"none": 0, "start": 1, "abort": 2, "reset": 3, "rhs": 4}
         config = [log2_n, gram, rhs, play, grant, events[event], event_clock]
         config += [int(d) | (int(g) << 4) for d, g in zip(delay, lag)]
         config += [(int(e["enable"]) << 7) | (e["power"] << 4) | e["branch"] for e in coeff_map]
-        config += [int(s) & 0x3F for s in shifts]
         (out / f"case{number}_cfg.hex").write_text("".join(f"{v:x}\n" for v in config))
         np.savez(out / f"case{number}.npz", x_i=x_i, x_q=x_q, r_i=r_i, r_q=r_q, delay=delay, lag=lag,
                  shifts=shifts)
         index.append({"name": name, "log2_n": log2_n, "gram": gram, "rhs": rhs, "play": play,
-                      "grant": grant, "event": event, "coeff_map": coeff_map})
+                      "grant": grant, "drive": drive, "event": event, "coeff_map": coeff_map})
     (out / "cases.json").write_text(json.dumps(index, indent=1))
     (out / "cases.svh").write_text(f"localparam int CASES = {len(CASES)};\n")
 

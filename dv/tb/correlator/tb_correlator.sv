@@ -3,7 +3,7 @@ module tb_correlator;
 
   `include "cases.svh"
 
-  localparam int CONFIG_WORDS = 7 + MAX_BRANCHES + 2 * COEFFS;
+  localparam int CONFIG_WORDS = 7 + MAX_BRANCHES + COEFFS;
   localparam int WATCHDOG = 400_000;
 
   logic clk = 1'b0;
@@ -40,11 +40,11 @@ module tb_correlator;
       .i_log2_n    (log2_n),
       .i_branch_cfg(branch_cfg),
       .i_coeff_map (coeff_map),
-      .i_col_shift (col_shift),
       .o_busy      (busy),
       .o_done      (done),
       .o_pass_index(pass_index),
       .o_sat_count (sat_count),
+      .o_col_shift (col_shift),
       .o_cap_req   (cap_req),
       .i_cap_rsp   (cap_rsp),
       .o_gram_we   (gram_we),
@@ -180,6 +180,7 @@ module tb_correlator;
     int timer;
     int event_pass;
     bit event_done;
+    col_shift_t shift_value;
 
     $readmemh($sformatf("case%0d_cfg.hex", number), config_words);
     $readmemh($sformatf("case%0d_ref.hex", number), ref_mem);
@@ -198,7 +199,6 @@ module tb_correlator;
     end
     for (int coeff = 0; coeff < COEFFS; coeff++) begin
       coeff_map[coeff] = coeff_map_t'(config_words[7+MAX_BRANCHES+coeff][7:0]);
-      col_shift[coeff] = col_shift_t'(config_words[7+MAX_BRANCHES+COEFFS+coeff][5:0]);
     end
 
     // reset, then start on the first clock after it
@@ -263,7 +263,22 @@ module tb_correlator;
           end
         endcase
       end
-      if (done) clocks = timer - start_clock;
+      if (done && event_kind == 4 && !event_done) begin
+        // the b pass alone, with the exponents held from the Gram run
+        event_done = 1;
+        gram <= 1'b0;
+        rhs <= 1'b1;
+        @(posedge clk);
+        start <= 1'b1;
+        @(posedge clk);
+        start <= 1'b0;
+        gram <= config_words[1][0];
+        rhs <= config_words[2][0];
+        timer += 2;
+        start_clock = timer;
+      end else if (done) begin
+        clocks = timer - start_clock;
+      end
     end
     wait_clocks(20);
 
@@ -272,6 +287,13 @@ module tb_correlator;
     $fdisplay(result_file, "STATS stray %0d protocol %0d grants %0d worst_wait %0d", stray_writes,
               protocol_errors, grants, worst_wait);
     $fdisplay(result_file, "STATS event_pass %0d done_gap %0d", event_pass, done_gap);
+    // Each exponent goes through a variable of its own type, because printing
+    // a positive element of the signed packed array straight away shows the
+    // neighbouring elements as well.
+    for (int coeff = 0; coeff < COEFFS; coeff++) begin
+      shift_value = col_shift[coeff];
+      $fdisplay(result_file, "S %0d %0d", coeff, shift_value);
+    end
     for (int address = 0; address < GRAM_DEPTH; address++) begin
       if (write_count[address] != 0) begin
         $fdisplay(result_file, "W %0d %0d %08x %08x", address, write_count[address],
@@ -290,7 +312,6 @@ module tb_correlator;
     log2_n = 4'd10;
     branch_cfg = '0;
     coeff_map = '0;
-    col_shift = '0;
     grant_percent = 100;
     clear = 1'b0;
     clock_count = 0;

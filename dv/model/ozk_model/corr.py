@@ -1,27 +1,52 @@
+import math
+
 import numpy as np
 
-COEFFS = 32
-BRANCHES = 12
-MAX_TAP = 15
+from .actuator import cordic_mag
+from .constants import COEFFS, MACRO_BRANCHES, MAX_TAP, SAMPLE_MAX, SAMPLE_MIN
+
+BRANCHES = MACRO_BRANCHES
 GRAM_TRIANGLE = COEFFS * (COEFFS + 1) // 2
 GRAM_DEPTH = GRAM_TRIANGLE + COEFFS
-CORDIC_ITERATIONS = 13
-CORDIC_GUARD = 3
-CORDIC_GAIN_INV = 39797
 MANTISSA_W = 16
-SAMPLE_MAX = 32767
-SAMPLE_MIN = -32768
 GRAM_FRAC = 30
 RHS_FRAC = 31
 
+# column exponents
+COL_SHIFT_MAX = 127
+LOG_INDEX_BITS = 5
+LOG_FRAC_BITS = 6
 
-def cordic_mag(i, q):
-    x = np.abs(i.astype(np.int64)) << CORDIC_GUARD
-    y = np.abs(q.astype(np.int64)) << CORDIC_GUARD
-    for step in range(CORDIC_ITERATIONS):
-        up = y >= 0
-        x, y = np.where(up, x + (y >> step), x - (y >> step)), np.where(up, y - (x >> step), y + (x >> step))
-    return np.minimum(65535, (x * CORDIC_GAIN_INV) >> 19)
+
+def log_table():
+    """Upper bound of 64 * log2(f) over each of the 32 mantissa bins, rounded up."""
+    bins = 1 << LOG_INDEX_BITS
+    return [math.ceil((1 << LOG_FRAC_BITS) * math.log2(1 + (k + 1) / bins)) for k in range(bins)]
+
+
+def reference_peak(x_i, x_q):
+    """Largest of the CORDIC magnitude, |I| and |Q| over the capture."""
+    x_i = np.asarray(x_i, np.int64)
+    x_q = np.asarray(x_q, np.int64)
+    if len(x_i) == 0:
+        return 0
+    return int(max(np.max(cordic_mag(x_i, x_q)), np.max(np.abs(x_i)), np.max(np.abs(x_q))))
+
+
+def power_shifts(peak):
+    """Column exponent for each power p = 0 to 7, so that peak^(2p+1) * 2^s stays below 1."""
+    if peak == 0:
+        return [COL_SHIFT_MAX] * 8
+    length = int(peak).bit_length()
+    leading = 16 - length
+    index = ((peak << leading) >> (15 - LOG_INDEX_BITS)) & ((1 << LOG_INDEX_BITS) - 1)
+    neg_log = (leading << LOG_FRAC_BITS) - log_table()[index]
+    return [min(COL_SHIFT_MAX, ((2 * p + 1) * neg_log) >> LOG_FRAC_BITS) for p in range(8)]
+
+
+def column_shifts(peak, coeff_map):
+    table = power_shifts(peak)
+    return np.array([table[entry["power"]] for entry in coeff_map], np.int64)
 
 
 def normalize(mag):
@@ -144,4 +169,19 @@ def ideal_columns(x, delay, lag, coeff_map, col_shift):
         k = entry["branch"]
         m, g, p = delay[k], lag[k], entry["power"]
         h[:, j] = delayed(x, m) * np.abs(delayed(x, m + g)) ** (2 * p) * 2.0 ** col_shift[j]
+    return h
+
+
+def cordic_columns(x_i, x_q, delay, lag, coeff_map, col_shift):
+    """float64 columns from the CORDIC magnitude, without truncation or saturation."""
+    count = len(x_i)
+    x = (np.asarray(x_i, np.float64) + 1j * np.asarray(x_q, np.float64)) / 32768.0
+    mag = cordic_mag(x_i, x_q).astype(np.float64) / 32768.0
+    h = np.zeros((count, COEFFS), np.complex128)
+    for j, entry in enumerate(coeff_map):
+        if not enabled(entry):
+            continue
+        k = entry["branch"]
+        m, g, p = delay[k], lag[k], entry["power"]
+        h[:, j] = delayed(x, m) * delayed(mag, m + g) ** (2 * p) * 2.0 ** col_shift[j]
     return h
