@@ -26,7 +26,7 @@ Module                 Function
 ``ozk_corr_basis``     magnitude, powers, tap line, the 32 scaled columns and the peak
 ``ozk_corr_scale``     column exponents from the peak
 ``ozk_corr_tile``      operand buses, 8 x 8 lanes and the readout multiplexer
-``ozk_corr_lane``      one complex multiply-accumulate lane with 48-bit sums
+``ozk_corr_lane``      one complex multiply-accumulate lane with split 48-bit sums
 ``ozk_cordic_mag``     magnitude, shared with the actuator
 ``ozk_fp_from_fixed``  conversion of a lane sum to FP32
 =====================  ==========================================================
@@ -162,8 +162,12 @@ In tile ``(R, C)`` lane ``(a, b)`` accumulates
 idle. For this pass the first four lane columns take an 18-bit operand.
 
 Each lane forms the four real products, then the real and imaginary sums, and
-adds them into two 48-bit accumulators. The first sample of a pass replaces
-the sum, so nothing is carried from one pass to the next. A Gram sum of
+adds them into two 48-bit accumulators. The sums and the accumulators are
+split into 24-bit halves. Each low half is added one clock ahead of its high
+half and passes a registered carry to it, so no stage holds an add wider than
+32 bits, and the high halves settle one clock after the last accumulate. The
+first sample of a pass replaces the sum, so nothing is carried from one pass
+to the next. A Gram sum of
 8,192 samples needs 45 bits and a ``b`` sum 47 bits, so the sums are exact.
 
 When the last sample of a pass has been accumulated, the entries are read out
