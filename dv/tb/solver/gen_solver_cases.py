@@ -7,9 +7,9 @@ import sys
 
 import numpy as np
 
-sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-import solver_ref as ref  # noqa: E402
-from solver_ref import fp  # noqa: E402
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+from ozk_model import fp32 as fp  # noqa: E402
+from ozk_model import solver as ref  # noqa: E402
 
 F32 = np.float32
 DEFAULT = (F32(1.0e-6), F32(1.0e6), F32(64.0), F32(0.5))

@@ -1,11 +1,7 @@
 """FP32 model of the documented solver algorithm and the GMP test matrices."""
-import os
-import sys
-
 import numpy as np
 
-sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "fp"))
-import fp_ref as fp  # noqa: E402
+from . import fp32 as fp
 
 F32 = np.float32
 N = 32
