@@ -1,6 +1,7 @@
 """FP32 model of the documented solver algorithm and the GMP test matrices."""
 import numpy as np
 
+from . import corr
 from . import fp32 as fp
 
 F32 = np.float32
@@ -122,9 +123,16 @@ def signal(rng, samples, narrowband, rms):
     return rms * x / np.sqrt(np.mean(np.abs(x) ** 2))
 
 
-def gram(rng, narrowband=False, rms=0.3, samples=4096, noise=1e-4):
-    """Gram matrix and right-hand side of a GMP fit, with per-column power-of-two scaling."""
+def gram(rng, narrowband=False, rms=0.3, samples=4096, noise=1e-4, peak_db=None, balanced=False):
+    """Gram matrix and right-hand side of a GMP fit, with per-column power-of-two scaling.
+
+    The exponents equalize the column norms, or with peak_db set the signal peak
+    is placed peak_db below full scale and the correlator's peak rule gives them.
+    With balanced set, each true coefficient is multiplied by 2^s_j, so that every
+    column contributes to the target at this drive."""
     x = signal(rng, samples, narrowband, rms)
+    if peak_db is not None:
+        x = x * 10 ** (peak_db / 20) / np.max(np.abs(x))
     columns = default_basis()
     start = 32
     h = np.empty((samples, N), dtype=np.complex128)
@@ -132,11 +140,17 @@ def gram(rng, narrowband=False, rms=0.3, samples=4096, noise=1e-4):
         sample = x[start - delay:start - delay + samples]
         amplitude = np.abs(x[start - delay - lag:start - delay - lag + samples])
         h[:, j] = sample * amplitude ** (2 * power)
+    if peak_db is None:
+        norms = np.linalg.norm(h, axis=0)
+        shifts = np.clip(-np.round(np.log2(norms)), -32, 31).astype(int)
+    else:
+        table = corr.power_shifts(int(np.ceil(np.max(np.abs(x)) * 32768)))
+        shifts = np.array([table[power] for _, _, _, power in columns])
     theta_true = (rng.standard_normal(N) + 1j * rng.standard_normal(N)) * 0.05
     theta_true[0] = 1.0
+    if balanced:
+        theta_true = theta_true * 2.0 ** shifts
     target = h @ theta_true + noise * (rng.standard_normal(samples) + 1j * rng.standard_normal(samples))
-    norms = np.linalg.norm(h, axis=0)
-    shifts = np.clip(-np.round(np.log2(norms)), -32, 31).astype(int)
     scaled = h * (2.0 ** shifts)
     a = scaled.conj().T @ scaled
     b = scaled.conj().T @ target

@@ -57,6 +57,14 @@ def build_cases(rng):
     b[9] = b[8]
     add("duplicate_loaded", a, b, shifts, cfg=(F32(1.0e-4), F32(1.0e9), DEFAULT[2], DEFAULT[3]),
         kind="loaded")
+    # exponents from the correlator's peak rule, up to 74 at 30 dB below full scale
+    a, b, shifts, h, target = ref.gram(rng, peak_db=-1.0)
+    add("peak_rule", a, b, shifts, h=h, target=target)
+    a, b, shifts, h, target = ref.gram(rng, peak_db=-30.0, noise=1e-6, balanced=True)
+    add("peak_rule_balanced", a, b, shifts, cfg=(DEFAULT[0], DEFAULT[1], F32(1.0e30), DEFAULT[3]),
+        h=h, target=target)
+    a, b, shifts, h, target = ref.gram(rng, peak_db=-30.0, noise=3e-6)
+    add("peak_rule_30db", a, b, shifts, kind="report", h=h, target=target)
     return cases
 
 
@@ -97,8 +105,11 @@ def main():
                 x64 = np.array([complex(v) for v in theta_live]) + float(mu) * x64
             entry["reference"] = [[float(v.real), float(v.imag)] for v in x64]
             if case["h"] is not None and case["mode"] == 0:
-                lstsq = np.linalg.lstsq(case["h"], case["target"], rcond=None)[0]
+                # on the scaled basis, so that the SVD cut-off keeps the weak columns
+                weights = 2.0 ** np.asarray(case["shifts"], np.float64)
+                lstsq = np.linalg.lstsq(case["h"] * weights, case["target"], rcond=None)[0] * weights
                 entry["lstsq"] = [[float(v.real), float(v.imag)] for v in lstsq]
+                entry["loading"] = float(loading)
         summary.append(entry)
         print(f"case {number:2d} {case['name']:18s} expected err {err:2d} cond estimate "
               f"{float(cond):.3e} true {entry.get('true_cond', 0.0):.3e} norm {float(norm):.3e}")
