@@ -54,6 +54,10 @@ rtl/ozk_fp_rsqrt_seed.sv
 rtl/ozk_fp_rsqrt.sv
 rtl/ozk_fp_from_fixed.sv
 rtl/ozk_fp_to_fixed.sv
+rtl/ozk_solver_factor.sv
+rtl/ozk_solver_subst.sv
+rtl/ozk_solver_theta.sv
+rtl/ozk_solver_check.sv
 rtl/ozk_solver_seq.sv
 rtl/ozk_solver.sv
 rtl/ozk_lut_gen.sv

@@ -36,7 +36,6 @@ module ozk_solver
     input  logic                 i_theta_wr_gnt
 );
 
-  col_shift_t [COEFFS-1:0] shift_r;
 
   logic accept;
   logic idle;
@@ -100,8 +99,6 @@ module ozk_solver
       .o_done           (o_done),
       .o_fail           (o_fail),
       .o_err            (o_err),
-      .o_cond_estimate  (o_cond_estimate),
-      .o_theta_norm     (o_theta_norm),
       .o_slot           (slot),
       .o_read_request   (read_request),
       .o_read_addr      (read_addr),
@@ -135,9 +132,22 @@ module ozk_solver
       .i_theta_wr_gnt   (i_theta_wr_gnt)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (accept) shift_r <= i_col_shift;
-  end
+  // column exponents and solve figures
+  cfp32_t unscaled;
+
+  ozk_solver_check u_check (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_accept       (accept),
+      .i_col_shift    (i_col_shift),
+      .i_result_valid (result_valid),
+      .i_result_index (result_index),
+      .i_result_tag   (result_tag),
+      .i_result       (result),
+      .o_unscaled     (unscaled),
+      .o_cond_estimate(o_cond_estimate),
+      .o_theta_norm   (o_theta_norm)
+  );
 
   // result writes into the store
   always_comb begin
@@ -157,10 +167,7 @@ module ozk_solver
         TAG_FORWARD_Y, TAG_TRACK: write_request = 1'b1;
         TAG_BACK_X: begin
           write_request = 1'b1;
-          write_data = '{
-              re: fp_ldexp(result.re, (FP_EXP_W + 1)'(shift_r[result_index])),
-              im: fp_ldexp(result.im, (FP_EXP_W + 1)'(shift_r[result_index]))
-          };
+          write_data = unscaled;
         end
         default: ;
       endcase

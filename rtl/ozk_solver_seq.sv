@@ -15,8 +15,6 @@ module ozk_solver_seq
     output logic        o_done,
     output logic        o_fail,
     output err_e        o_err,
-    output fp32_t       o_cond_estimate,
-    output fp32_t       o_theta_norm,
 
     output solver_slot_t                   o_slot,
     output logic                           o_read_request,
@@ -60,7 +58,6 @@ module ozk_solver_seq
   localparam int LAST = COEFFS - 1;
   localparam int POSITION_W = COEFF_W + 2;
   localparam int GAP_W = $clog2(FP_CMAC_ACC_GAP + 1);
-  localparam logic signed [FP_EXP_W:0] LOADING_SHIFT = -(FP_EXP_W + 1)'($clog2(COEFFS));
 
   typedef enum logic [4:0] {
     ST_IDLE,
@@ -93,11 +90,6 @@ module ozk_solver_seq
     ST_FAIL
   } state_e;
 
-  // positive FP32 values order like their bit patterns
-  function automatic logic positive_greater(logic [30:0] a, logic [30:0] b);
-    return a > b;
-  endfunction
-
   // latched job
   solve_mode_e mode_r;
   solver_cfg_t cfg_r;
@@ -123,25 +115,20 @@ module ozk_solver_seq
   logic fail_nxt;
 
   // values
-  fp32_t delta_r;
-  fp32_t pivot_r;
-  fp32_t pivot_max_r;
-  logic [30:0] pivot_min_r;
-  logic [INDEX_W-1:0] pivot_min_index_r;
-  fp32_t [COEFFS-1:0] recip_r;
-  fp32_t rsqrt_result_r;
-  logic rsqrt_ready_r;
-  fp32_t cond_r;
-  fp32_t norm_r;
+  fp32_t delta;
+  fp32_t pivot;
+  fp32_t pivot_max;
+  logic [INDEX_W-1:0] pivot_min_index;
+  fp32_t [COEFFS-1:0] recip;
+  fp32_t rsqrt_result;
+  logic rsqrt_done;
+  logic pivot_fail;
   cfp32_t step_value_r;
   cfp32_t pending_v_r;
   logic [INDEX_W-1:0] pending_v_index_r;
   logic pending_v_r_valid;
-  cfp32_t next_value_r;
   logic next_value_valid_r;
-  logic theta_wait_r;
   logic [COEFF_W-1:0] theta_index_r;
-  logic [COEFF_W-1:0] out_index_r;
 
   // issue
   solver_slot_t slot_nxt;
@@ -204,9 +191,8 @@ module ozk_solver_seq
     read_addr = '0;
     diagonal_write = 1'b0;
     scale_issue = 1'b0;
-    rsqrt_start = 1'b0;
     compare_valid = 1'b0;
-    compare_value = cond_r;
+    compare_value = result.re;
     compare_limit = cfg_r.cond_limit;
     fail_nxt = 1'b0;
     fail_code_nxt = ERR_NONE;
@@ -220,7 +206,7 @@ module ozk_solver_seq
       slot_nxt.index = pending_v_index_r;
       slot_nxt.tag = back_phase ? TAG_BACK_X : TAG_FORWARD_Y;
       slot_nxt.a_value = pending_v_r;
-      slot_nxt.b_value = real_value(recip_r[pending_v_index_r]);
+      slot_nxt.b_value = real_value(recip[pending_v_index_r]);
     end
 
     case (state_r)
@@ -284,7 +270,7 @@ module ozk_solver_seq
             read_addr = gram_element(step_r, position_index);
             slot_nxt.first = 1'b1;
             slot_nxt.b_source = B_ONE;
-            slot_nxt.c = position_index == step_r ? real_value(delta_r) : COMPLEX_ZERO;
+            slot_nxt.c = position_index == step_r ? real_value(delta) : COMPLEX_ZERO;
           end else begin
             read_addr = gram_element(INDEX_W'(term_r - 1'b1), position_index);
             slot_nxt.first = 1'b0;
@@ -311,7 +297,7 @@ module ozk_solver_seq
       end
 
       ST_PIVOT: begin
-        if (rsqrt_ready_r) state_nxt = ST_DIAGONAL;
+        if (rsqrt_done) state_nxt = ST_DIAGONAL;
       end
 
       ST_DIAGONAL: begin
@@ -323,9 +309,9 @@ module ozk_solver_seq
           slot_nxt.last = 1'b1;
           slot_nxt.b_source = B_VALUE;
           slot_nxt.tag = TAG_COND_PARTIAL;
-          slot_nxt.a_value = real_value(pivot_max_r);
+          slot_nxt.a_value = real_value(pivot_max);
           slot_nxt.b_value =
-              real_value(pivot_min_index_r == step_r ? rsqrt_result_r : recip_r[pivot_min_index_r]);
+              real_value(pivot_min_index == step_r ? rsqrt_result : recip[pivot_min_index]);
         end
       end
 
@@ -339,7 +325,7 @@ module ozk_solver_seq
           slot_nxt.b_source = B_VALUE;
           slot_nxt.index = position_index;
           slot_nxt.tag = TAG_SCALE;
-          slot_nxt.b_value = real_value(recip_r[step_r]);
+          slot_nxt.b_value = real_value(recip[step_r]);
           position_nxt = position_r + 1'b1;
           if (position_r == POSITION_W'(LAST)) state_nxt = ST_SCALE_WAIT;
         end
@@ -362,7 +348,7 @@ module ozk_solver_seq
           slot_nxt.b_source = B_VALUE;
           slot_nxt.tag = TAG_COND;
           slot_nxt.a_value = real_value(result.re);
-          slot_nxt.b_value = real_value(recip_r[pivot_min_index_r]);
+          slot_nxt.b_value = real_value(recip[pivot_min_index]);
         end
         if (result_valid && result_tag == TAG_COND) begin
           compare_valid = 1'b1;
@@ -584,15 +570,11 @@ module ozk_solver_seq
     endcase
 
     // The pivot can come out while the last round is still issuing.
-    if (result_valid && result_tag == TAG_ROW && result_index == step_r) begin
-      if (result.re[31] || fp_is_zero(result.re)) begin
-        fail_nxt = 1'b1;
-        fail_code_nxt = ERR_PIVOT;
-        state_nxt = ST_FAIL;
-        slot_nxt = IDLE_SLOT;
-      end else begin
-        rsqrt_start = 1'b1;
-      end
+    if (pivot_fail) begin
+      fail_nxt = 1'b1;
+      fail_code_nxt = ERR_PIVOT;
+      state_nxt = ST_FAIL;
+      slot_nxt = IDLE_SLOT;
     end
   end
 
@@ -611,11 +593,6 @@ module ozk_solver_seq
       fail_r <= 1'b0;
       err_r <= ERR_NONE;
       fail_code_r <= ERR_NONE;
-      pending_v_r_valid <= 1'b0;
-      next_value_valid_r <= 1'b0;
-      rsqrt_ready_r <= 1'b0;
-      theta_wait_r <= 1'b0;
-      theta_index_r <= '0;
     end else begin
       state_r <= state_nxt;
       step_r <= step_nxt;
@@ -640,109 +617,72 @@ module ozk_solver_seq
       end else if (result_valid && result_tag inside {TAG_ROW, TAG_SCALE, TAG_TRACK}) begin
         results_r <= results_r + 1'b1;
       end
-
-      // y and x scaling
-      if (state_r == ST_IDLE) begin
-        pending_v_r_valid <= 1'b0;
-      end else if (scale_issue) begin
-        pending_v_r_valid <= 1'b0;
-      end else if (result_valid && result_tag inside {TAG_FORWARD_V, TAG_BACK_V}) begin
-        pending_v_r_valid <= 1'b1;
-      end
-
-      if (state_r == ST_IDLE ||
-          (state_r inside {ST_FORWARD_STEP, ST_BACK_STEP} && next_value_valid_r)) begin
-        next_value_valid_r <= 1'b0;
-      end else if (result_valid && result_tag inside {TAG_FORWARD_Y, TAG_BACK_X}) begin
-        next_value_valid_r <= 1'b1;
-      end
-
-      if (state_r == ST_IDLE || rsqrt_start) begin
-        rsqrt_ready_r <= 1'b0;
-      end else if (rsqrt_valid) begin
-        rsqrt_ready_r <= 1'b1;
-      end
-
-      // live theta reads, one outstanding
-      if (state_r == ST_IDLE) begin
-        theta_index_r <= '0;
-        theta_wait_r  <= 1'b0;
-      end else if (theta_rd_req && i_theta_rd_gnt) begin
-        theta_wait_r <= 1'b1;
-      end else if (state_r == ST_TRACK_LOAD && i_theta_rd_valid) begin
-        theta_wait_r  <= 1'b0;
-        theta_index_r <= theta_index_r + 1'b1;
-      end
     end
   end
 
-  // job parameters and values
+  // job parameters
   always_ff @(posedge i_clk) begin
     if (state_r == ST_IDLE && i_start) begin
       mode_r <= i_mode;
       cfg_r  <= i_cfg;
     end
-
-    if (result_valid && result_tag == TAG_LOADING) begin
-      delta_r <= fp_ldexp(result.re, LOADING_SHIFT);
-    end
-
-    if (rsqrt_start) begin
-      pivot_r <= result.re;
-      if (step_r == '0 || positive_greater(result.re[30:0], pivot_max_r[30:0])) begin
-        pivot_max_r <= result.re;
-      end
-      if (step_r == '0 || positive_greater(pivot_min_r, result.re[30:0])) begin
-        pivot_min_r <= result.re[30:0];
-        pivot_min_index_r <= step_r;
-      end
-    end
-
-    if (rsqrt_valid) begin
-      rsqrt_result_r <= rsqrt_data;
-    end
-
-    if (state_r == ST_DIAGONAL) begin
-      recip_r[step_r] <= rsqrt_result_r;
-    end
-
-    if (result_valid && result_tag inside {TAG_FORWARD_V, TAG_BACK_V}) begin
-      pending_v_r <= result;
-      pending_v_index_r <= result_index;
-    end
-
-    if (result_valid && result_tag inside {TAG_FORWARD_Y, TAG_BACK_X}) begin
-      next_value_r <= result;
-    end
-
-    if (state_r inside {ST_FORWARD_STEP, ST_BACK_STEP} && next_value_valid_r) begin
-      step_value_r <= next_value_r;
-    end
   end
 
-  // status values
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cond_r <= FP_ZERO;
-      norm_r <= FP_ZERO;
-    end else if (state_r == ST_IDLE && i_start) begin
-      cond_r <= FP_ZERO;
-      norm_r <= FP_ZERO;
-    end else if (result_valid && result_tag == TAG_COND) begin
-      cond_r <= result.re;
-    end else if (result_valid && result_tag == TAG_NORM) begin
-      norm_r <= result.re;
-    end
-  end
+  // pivots, loading and reciprocals
+  ozk_solver_factor u_factor (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_idle           (state_r == ST_IDLE),
+      .i_step           (step_r),
+      .i_diagonal       (state_r == ST_DIAGONAL),
+      .i_result_valid   (result_valid),
+      .i_result_index   (result_index),
+      .i_result_tag     (result_tag),
+      .i_result_re      (result.re),
+      .i_rsqrt_valid    (rsqrt_valid),
+      .i_rsqrt_data     (rsqrt_data),
+      .o_rsqrt_start    (rsqrt_start),
+      .o_rsqrt_done     (rsqrt_done),
+      .o_pivot_fail     (pivot_fail),
+      .o_delta          (delta),
+      .o_pivot          (pivot),
+      .o_pivot_max      (pivot_max),
+      .o_pivot_min_index(pivot_min_index),
+      .o_rsqrt_result   (rsqrt_result),
+      .o_recip          (recip)
+  );
 
-  // theta ports
-  assign theta_rd_req = state_r == ST_TRACK_LOAD && !theta_wait_r;
+  // substitution values
+  ozk_solver_subst u_subst (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_idle         (state_r == ST_IDLE),
+      .i_at_step      (state_r inside {ST_FORWARD_STEP, ST_BACK_STEP}),
+      .i_result_valid (result_valid),
+      .i_result_index (result_index),
+      .i_result_tag   (result_tag),
+      .i_result       (result),
+      .o_pending_valid(pending_v_r_valid),
+      .o_pending_value(pending_v_r),
+      .o_pending_index(pending_v_index_r),
+      .o_next_valid   (next_value_valid_r),
+      .o_step_value   (step_value_r)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (state_r == ST_OUT_READ) begin
-      out_index_r <= position_index;
-    end
-  end
+  // live theta reads and theta output
+  ozk_solver_theta u_theta (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_idle          (state_r == ST_IDLE),
+      .i_track_load    (state_r == ST_TRACK_LOAD),
+      .i_out_read      (state_r == ST_OUT_READ),
+      .i_position      (position_index),
+      .o_theta_rd_req  (theta_rd_req),
+      .o_theta_rd_index(theta_index_r),
+      .i_theta_rd_gnt  (i_theta_rd_gnt),
+      .i_theta_rd_valid(i_theta_rd_valid),
+      .o_out_index     (o_out_index)
+  );
 
   // outputs
   assign o_accept = state_r == ST_IDLE && i_start;
@@ -751,14 +691,12 @@ module ozk_solver_seq
   assign o_done = done_r;
   assign o_fail = fail_r;
   assign o_err = err_r;
-  assign o_cond_estimate = cond_r;
-  assign o_theta_norm = norm_r;
   assign o_slot = slot_r;
   assign o_read_request = read_request;
   assign o_read_addr = read_addr;
   assign o_diagonal_write = diagonal_write;
   assign o_diagonal_addr = gram_element(step_r, step_r);
-  assign o_diagonal_data = '{re: pivot_r, im: rsqrt_result_r};
+  assign o_diagonal_data = '{re: pivot, im: rsqrt_result};
   assign o_step = step_r;
   assign o_rsqrt_start = rsqrt_start;
   assign o_compare_valid = compare_valid;
@@ -767,7 +705,6 @@ module ozk_solver_seq
   assign o_theta_rd_req = theta_rd_req;
   assign o_theta_rd_index = theta_index_r;
   assign o_out_issue = state_r == ST_OUT_READ && port_free;
-  assign o_out_index = out_index_r;
 
 `ifndef SYNTHESIS
   one_outcome :
@@ -775,14 +712,6 @@ module ozk_solver_seq
   failure_coded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_fail |-> o_err inside {ERR_PIVOT, ERR_CONDITION, ERR_NORM});
-  read_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    theta_rd_req && !i_theta_rd_gnt |=> theta_rd_req && $stable(
-      theta_index_r
-  ));
-  no_scale_collision :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    result_valid && result_tag inside {TAG_FORWARD_V, TAG_BACK_V} |-> !pending_v_r_valid);
   rsqrt_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsqrt_start |-> rsqrt_ready);
   results_expected :
