@@ -110,8 +110,8 @@ is a lower bound of ``-64 * log2(P / 32768)``. For power ``p`` the exponent is
 and coefficient ``j`` of power ``p`` takes ``s_j = e_p``. A zero peak gives
 127 for every power. Since ``|h_j(n)| <= (P / 32768)^(2p+1) * 2^s_j < 1``,
 no column value can reach full scale. The table and the floor lose at most
-``0.06 * (2p + 1) + 1`` bits, so the peak of a column without lag lands
-between 0.27 (p = 7) and 0.48 (p = 0) of full scale in magnitude.
+``0.06 * (2p + 1) + 1`` bits, so the peak magnitude of a column without lag
+is at least 0.48 of full scale for p = 0 and 0.27 for p = 7.
 
 =====================  ===========  ==================
 Peak ``P``             ``e_0``      ``e_7``
