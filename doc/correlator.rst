@@ -77,8 +77,8 @@ On the unit test signals the resulting Gram matrix differs from a float64
 basis with exact magnitudes by about 2e-4 relative (see Verification).
 
 ``o_sat_count`` counts the samples of a run in which at least one column
-value saturated. It is cleared at start and stops at 65535. The exponents
-below keep every column inside its range, so the count reads zero unless the
+value saturated. It is cleared at start and stops at 65535. The column
+exponents keep every column inside its range, so the count reads zero unless the
 datapath is faulty.
 
 A coefficient that is disabled, or that names a branch of 12 or above, has a
@@ -109,7 +109,7 @@ is a lower bound of ``-64 * log2(P / 32768)``. For power ``p`` the exponent is
 
 and coefficient ``j`` of power ``p`` takes ``s_j = e_p``. A zero peak gives
 127 for every power. Since ``|h_j(n)| <= (P / 32768)^(2p+1) * 2^s_j < 1``,
-no column value can reach full scale. The table and the floor lose at most
+no column value can saturate. The table and the floor lose at most
 ``0.06 * (2p + 1) + 1`` bits, so the peak magnitude of a column without lag
 is at least 0.48 of full scale for p = 0 and 0.27 for p = 7.
 
