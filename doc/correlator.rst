@@ -277,6 +277,11 @@ written word and every column exponent is compared bit for bit. Each case
 starts on the first clock after a reset, and a start with no pass set is
 checked to give ``o_done`` on the next clock with no store write.
 
+A second testbench drives ``ozk_corr_scale`` with every peak value from 0 to
+65535 and compares all eight exponents with the model. The checker also
+confirms over the same range that the rule keeps ``P^(2p+1) * 2^e_p`` below
+full scale and within the loss bound given in Column exponents.
+
 The four ``peak`` cases sweep a Gaussian signal clipped to an 8 dB crest
 factor from a peak just below full scale down by 30 dB. In these cases the
 test also requires that

@@ -53,6 +53,20 @@ def relative_error(measured, ideal):
     return np.linalg.norm(measured - ideal) / norm if norm > 0 else 0.0
 
 
+def rule_failures():
+    """The exponent rule keeps peak^(2p+1) * 2^s below 1 and loses at most 0.06 (2p+1) + 1 bits."""
+    failures = []
+    for peak in range(1, 1 << 16):
+        for power, shift in enumerate(model.power_shifts(peak)):
+            order = 2 * power + 1
+            level = order * np.log2(peak / 32768.0) + shift
+            if level >= 0:
+                failures.append(f"peak {peak} power {power}: exponent {shift} reaches full scale")
+            elif shift < model.COL_SHIFT_MAX and level < -(0.06 * order + 1):
+                failures.append(f"peak {peak} power {power}: exponent {shift} loses {-level:.2f} bits")
+    return failures[:10]
+
+
 def check_case(number, info, data, result):
     failures = []
     stats = result["stats"]
@@ -173,6 +187,18 @@ def main():
         return 1
     if status != 0:
         failures.append(f"simulation exit status {status}")
+    try:
+        scale_log = (folder / "scale.log").read_text()
+        scale_status = int((folder / "scale_status").read_text().strip())
+    except (OSError, ValueError) as error:
+        scale_log, scale_status = "", -1
+        failures.append(f"exponent test did not run ({error})")
+    scale_line = [line for line in scale_log.splitlines() if line.startswith("SCALE ")]
+    if scale_status != 0 or "ERROR" in scale_log or "%Error" in scale_log or "Assertion failed" in scale_log:
+        failures.append(f"exponent test: exit status {scale_status} or errors in scale.log")
+    if scale_line != ["SCALE peaks 65536 errors 0"]:
+        failures.append(f"exponent test: {scale_line or 'no summary line'}")
+    failures += rule_failures()
     if not finished:
         failures.append("simulation did not finish")
     if "ERROR" in log or "%Error" in log or "Assertion failed" in log:
@@ -200,7 +226,8 @@ def main():
     if failures:
         print(f"correlator_unit: FAIL ({len(failures)} problems)")
         return 1
-    print(f"correlator_unit: PASS, {len(infos)} cases bit-exact, {'; '.join(summary)}")
+    print(f"correlator_unit: PASS, {len(infos)} cases bit-exact, exponents of all 65536 peak values "
+          f"exact, {'; '.join(summary)}")
     return 0
 
 

@@ -124,6 +124,11 @@ def main():
         index.append({"name": name, "log2_n": log2_n, "gram": gram, "rhs": rhs, "play": play,
                       "grant": grant, "drive": drive, "event": event, "coeff_map": coeff_map})
     (out / "cases.json").write_text(json.dumps(index, indent=1))
+    # exponents of every peak value for the exhaustive test of ozk_corr_scale
+    lines = []
+    for peak in range(1 << 16):
+        lines += [f"{shift & 0xFF:02x}\n" for shift in model.power_shifts(peak)]
+    (out / "scale_expected.hex").write_text("".join(lines))
     (out / "cases.svh").write_text(f"localparam int CASES = {len(CASES)};\n")
 
 
