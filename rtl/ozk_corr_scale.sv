@@ -90,11 +90,11 @@ module ozk_corr_scale
 
   // -log2(peak / 32768) rounded down to 2^-6
   logic zero_log_r;
-  logic signed [LOG_W-1:0] neg_log_r;
+  logic signed [LOG_W-1:0] minus_log_r;
 
   always_ff @(posedge i_clk) begin
-    zero_log_r <= zero_r;
-    neg_log_r  <= $signed({1'b0, leading_r, LOG_FRAC'(0)}) - $signed(LOG_W'(LOG_TABLE[index_r]));
+    zero_log_r  <= zero_r;
+    minus_log_r <= $signed({1'b0, leading_r, LOG_FRAC'(0)}) - $signed(LOG_W'(LOG_TABLE[index_r]));
   end
 
   // times 2p + 1, constants of at most two adds
@@ -104,7 +104,7 @@ module ozk_corr_scale
   always_ff @(posedge i_clk) begin
     zero_product_r <= zero_log_r;
     for (int power = 0; power < POWERS; power++) begin
-      product_r[power] <= SCALED_W'(neg_log_r) * SCALED_W'(2 * power + 1);
+      product_r[power] <= SCALED_W'(minus_log_r) * SCALED_W'(2 * power + 1);
     end
   end
 

@@ -55,7 +55,7 @@ rtl/ozk_fp_rsqrt.sv
 rtl/ozk_fp_from_fixed.sv
 rtl/ozk_fp_to_fixed.sv
 rtl/ozk_solver_factor.sv
-rtl/ozk_solver_subst.sv
+rtl/ozk_solver_substitution.sv
 rtl/ozk_solver_theta.sv
 rtl/ozk_solver_check.sv
 rtl/ozk_solver_seq.sv

@@ -653,7 +653,7 @@ module ozk_solver_seq
   );
 
   // substitution values
-  ozk_solver_subst u_subst (
+  ozk_solver_substitution u_substitution (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_idle         (state_r == ST_IDLE),

@@ -40,8 +40,8 @@ def power_shifts(peak):
     length = int(peak).bit_length()
     leading = 16 - length
     index = ((peak << leading) >> (15 - LOG_INDEX_BITS)) & ((1 << LOG_INDEX_BITS) - 1)
-    neg_log = (leading << LOG_FRAC_BITS) - log_table()[index]
-    return [min(COL_SHIFT_MAX, ((2 * p + 1) * neg_log) >> LOG_FRAC_BITS) for p in range(8)]
+    minus_log = (leading << LOG_FRAC_BITS) - log_table()[index]
+    return [min(COL_SHIFT_MAX, ((2 * p + 1) * minus_log) >> LOG_FRAC_BITS) for p in range(8)]
 
 
 def column_shifts(peak, coeff_map):

@@ -1,4 +1,4 @@
-module ozk_solver_subst
+module ozk_solver_substitution
   import ozk_pkg::*;
   import ozk_fp_pkg::*;
   import ozk_solver_pkg::*;
