@@ -54,11 +54,16 @@ rtl/ozk_fp_rsqrt_seed.sv
 rtl/ozk_fp_rsqrt.sv
 rtl/ozk_fp_from_fixed.sv
 rtl/ozk_fp_to_fixed.sv
+rtl/ozk_solver_factor.sv
+rtl/ozk_solver_substitution.sv
+rtl/ozk_solver_theta.sv
+rtl/ozk_solver_check.sv
 rtl/ozk_solver_seq.sv
 rtl/ozk_solver.sv
 rtl/ozk_lut_gen.sv
 rtl/ozk_corr_reader.sv
 rtl/ozk_corr_basis.sv
+rtl/ozk_corr_scale.sv
 rtl/ozk_corr_lane.sv
 rtl/ozk_corr_tile.sv
 rtl/ozk_correlator.sv
