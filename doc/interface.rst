@@ -180,6 +180,111 @@ Shadow writes go only to a bank that no pair in flight uses. A write is
 refused while a change is armed, while a trial runs, and for
 ``ACT_LATENCY + 4`` clocks after a flip.
 
+Jobs
+----
+
+Adaptation runs as jobs of the sequencer, one at a time, each on one chain.
+A job is started by a write of ``JOB_CMD`` and ends with ``JOB_STATUS.BUSY``
+low and ``IRQ_STATUS.JOB_DONE`` or ``IRQ_STATUS.JOB_ERROR`` set. The job
+codes, phases and results are listed in the register description. Every
+job that ends leaves its chain in traffic with its live set, and the
+pairs of any selection the job armed have left the actuator (the
+``ACT_LATENCY + 4`` clock drain is over) before ``JOB_STATUS.BUSY`` falls.
+
+Abort
+~~~~~
+
+A write of ``JOB_CMD`` with ``JOB`` = 7 (ABORT) while a job runs stops it.
+The running capture, update or NMSE pass, correlator pass and playback are
+stopped at once, a trial that has not flipped is withdrawn and one that has
+flipped is rolled back, and the job ends with ``RESULT`` =
+``ERR_ABORTED``, one log entry and ``JOB_ERROR``. Three things are not
+stopped and are waited for: the read stream of a stopped pass, a delay
+estimate, and a solve or LUT build.
+
+The time ``T`` is counted in rising clock edges, from the edge that completes
+the APB access phase of the ABORT write to the first edge at which ``o_irq``
+is sampled high (with ``IRQ_ENABLE.JOB_ERROR`` set). ``JOB_STATUS.BUSY``
+reads 0 from one clock before that edge. In every phase of every job
+
+``T <= 256 + W + R``
+
+with ``W`` and ``R`` taken from the tables below and the register values
+latched at the start of the job. ``N = 2^ILC_CTRL.LOG2_N`` and ``LAGS`` is
+``CAP_SEARCH_WINDOW.LAGS``.
+
+=========================================  ==========================================  =========================================
+Phase at the ABORT (``JOB_STATUS.PHASE``)  Job                                         W (clocks)
+=========================================  ==========================================  =========================================
+REF, SETTLE, CAPTURE, TRIAL, DECIDE        all                                         0
+INIT, UPDATE, VERIFY                       all                                         N/2
+ALIGN                                      IDENTIFY                                    5,000 ceil((LAGS + 2)/16) + N/2 + 4,000
+FIT, SOLVE, LUT                            IDENTIFY, TRACK                             35,000
+BASELINE                                   IDENTIFY                                    35,000
+BASELINE                                   VERIFY                                      N/2
+RESTORE                                    IDENTIFY, VERIFY                            N/2
+RESTORE                                    REF_CAPTURE, MONITOR, TRACK                 0
+=========================================  ==========================================  =========================================
+
+``N/2`` is the rest of the read stream of a stopped pass, or in RESTORE the
+wait for the next repetition start of the playback. The ALIGN term bounds
+the rest of the delay search (``ceil((LAGS + 2)/16)`` passes of at most
+5,000 clocks each when the background slot is shared), the refinement and
+the gain pass. The 35,000 clocks are the limit the solver and the LUT
+generator must meet together, because a solve or build that has started
+always finishes.
+
+=======================================================  ========================
+Job and phase                                            R (clocks)
+=======================================================  ========================
+TRACK in TRIAL, VERIFY, DECIDE or RESTORE                ``STROBE_TIMEOUT``
+every other job and phase                                0
+=======================================================  ========================
+
+A TRACK whose trial was armed must flip the chain back in traffic, so it
+waits for the chain's next slot strobe, or for ``STROBE_TIMEOUT`` clocks
+after the flip is armed when no strobe comes. With ``STROBE_TIMEOUT`` at 0
+and no slot strobe the flip and the ABORT wait without bound. IDENTIFY and
+VERIFY flip the chain back while its playback runs, which supplies a frame
+strobe within a few clocks, so they need no ``R``.
+
+In RESTORE and DECIDE the job may finish before the ABORT takes effect. It
+then ends with its own result (``ERR_NONE`` or ``ERR_NOT_BETTER``), within
+the same bound. An ABORT written while no job runs has no effect. An ABORT
+written on the clock an automatic visit starts cancels the visit without an
+interrupt.
+
+APB writes into the shadow LUTs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The shadow LUT and theta windows write the chain's shadow bank (``CH_STATUS.SHADOW``)
+through the bank manager. Each bank has an owner: none, APB (a load that
+no job has used yet) or job. A write is accepted or refused as follows,
+and a refused write answers ``PSLVERR``, changes nothing and is logged.
+
+=====================================================  ==============================================
+Situation of the chain                                 Outcome of a shadow write
+=====================================================  ==============================================
+no job runs, no enable or disable armed                Accepted, the bank becomes loaded and owned
+                                                       by APB. Further writes are accepted.
+no job runs, an enable or disable armed or draining    Refused, ``ERR_REFUSED_WRITE``
+a job owns the chain and has claimed or adopted the    Refused, ``ERR_OWNED_STORE``
+shadow bank (IDENTIFY, TRACK, VERIFY)
+a job owns the chain and has not claimed it yet, or    Accepted when the shadow window is open,
+does not claim (REF_CAPTURE, MONITOR)                  otherwise ``ERR_REFUSED_WRITE``
+a job runs on another chain                            Accepted as for no job
+=====================================================  ==============================================
+
+A job never writes a bank that holds an APB load. The claim of IDENTIFY and
+TRACK is refused while the shadow bank is owned by APB, and the job ends
+with ``ERR_OWNED_STORE`` in its first phase and leaves the load as it was.
+An automatic visit skips a chain whose shadow bank holds an APB load. Only
+VERIFY adopts a load, and ``CH_CTRL.DISCARD`` drops it. When a claim and an
+accepted APB write to the same chain fall on one clock, the write wins and
+the claim is refused. Because a job ends only after its last flip has
+drained, a shadow write issued after the job's interrupt is accepted unless
+software itself has armed an enable or disable since.
+
 Reset
 -----
 

@@ -122,8 +122,9 @@ iterations, and the verification never scores pairs of the live set.
 The source of the chain goes back to traffic only after the last flip has
 been acknowledged, because until then the playback supplies the frame
 strobes. Both the flip back from bypass and a rollback complete within one
-repetition of the playback, or within ``STROBE_TIMEOUT`` if the playback has
-stopped.
+repetition of the playback. Every job ends only when the actuator has
+drained the pairs of the previous selection (``i_act_drain`` low), so the
+shadow window is open again when the interrupt is raised.
 
 Alignment estimate
 ------------------
@@ -232,21 +233,26 @@ bank request ends the job through the same unwind.
 #. The failure is logged once with its code, the chain and the phase in which
    it happened (``ERR_ABORTED`` for ABORT).
 #. The iteration and trial sequences stop, a running capture is aborted and
-   the correlator run is aborted. A running pass, solve or LUT build is
-   allowed to finish, which takes at most about 9,000 clocks for a pass with
-   a divergence rerun at N = 8,192 and 35,000 clocks for the solve and build.
+   the correlator run is aborted. On the first clock of the unwind
+   ``o_pass_abort`` stops the ILC engine, which ends a running pass and the
+   playback at once. The read stream of a stopped pass has no stop input,
+   so the unwind waits for ``i_cond_busy`` to fall before a later pass or
+   capture can meet it. A running delay estimate, solve or LUT build is
+   allowed to finish.
 #. ``BANK_OP_ABORT`` withdraws a trial that has not flipped or rolls back one
    that has.
 #. The bypass request is dropped, and the job waits until the trial is idle
-   and the actuator shows the live selection again. The playback keeps
-   running until then, so the flip finds a frame strobe.
+   and the actuator shows the live selection again. If the unwind stopped
+   the playback, it is started once more on the buffer it was reading, so
+   its first pair is the frame strobe of the flip back.
 #. The playback stops, the chain returns to traffic, the ORx goes back to
    ``CAP_CTRL.ORX_SELECT``, the shadow bank is released, and the job ends
-   with the error interrupt and the code in ``JOB_STATUS.RESULT``.
+   with the error interrupt and the code in ``JOB_STATUS.RESULT`` once the
+   actuator has drained the pairs of the previous selection.
 
 ABORT is taken in every state except the one-clock waits for a bank manager
-answer and the unwind itself, so a job reaches idle within the bound above
-plus ``STROBE_TIMEOUT``. An ABORT with no job running has no effect. A
+answer and the unwind itself. The bound from the ABORT write to the
+interrupt is given per job and phase in the interface specification. An ABORT with no job running has no effect. A
 command other than ABORT that reaches the sequencer while a job runs is
 logged with ``ERR_BUSY`` and dropped. The register block normally refuses it
 first.
@@ -324,6 +330,7 @@ o_ref_locked         out  logic                     APB writes into REF are refu
 i_ref_written        in   logic                     an APB write into REF completed
 i_bank_status        in   bank_status_t [CHAINS]    bank manager status
 i_act_sel            in   sel_e [CHAINS]            actuator selection of the input stage
+i_act_drain          in   [CHAINS-1:0]              actuator drains pairs of the old selection
 o_job_busy           out  logic                     a job owns ``o_job_chain``
 o_job_chain          out  [CHAIN_W-1:0]             chain of the job and of its bank requests
 o_job_bypass         out  logic                     bypass requested for the job's chain
@@ -350,9 +357,10 @@ i_align_err          in   err_e                     alignment failure code
 i_align_update       in   align_update_t            alignment measured by the observation unit
 o_align_update       out  align_update_t            alignment and step for ``CH_ALIGN_*``
 o_play_start         out  logic                     playback start, one clock
-o_play_source        out  cap_mem_e                 REF or PLAY0
+o_play_source        out  cap_mem_e                 REF, PLAY0 or PLAY1
 o_play_stop          out  logic                     playback stop, one clock
 i_play_new           in   logic                     playback started a signal or buffer
+i_play_active        in   logic                     playback running
 i_play_buffer        in   cap_mem_e                 memory the playback reads
 o_pass_start         out  logic                     pass start, one clock
 o_pass_kind          out  ilc_pass_e                init, update, nmse or track
@@ -361,10 +369,12 @@ o_pass_src           out  cap_mem_e                 PLAY buffer holding u(k)
 o_pass_dst           out  cap_mem_e                 PLAY buffer written
 o_pass_mode          out  cap_mode_e                averaged or live
 o_pass_log2_l        out  [2:0]                     log2 L of the capture read
+o_pass_abort         out  logic                     stop the pass and the playback, one clock
 i_pass_busy          in   logic                     pass running
 i_pass_done          in   logic                     pass done, one clock
 i_pass_fail          in   logic                     pass failed, one clock
 i_pass_err           in   err_e                     pass failure code
+i_cond_busy          in   logic                     conditioned read stream running
 i_err_norm           in   fp32_t                    error norm of the last pass
 i_ref_norm           in   fp32_t                    reference norm of the last pass
 i_auto_step          in   [STEP_W-1:0]              automatic step of the ILC engine
@@ -430,6 +440,14 @@ ABORT raised while the estimate runs must end the job only after the
 estimate is idle. Every step checks the result codes, the interrupts, the
 log, the bank states and owners, and the return to traffic.
 
+The sequence ends with an ABORT in every phase that IDENTIFY (with the
+estimate and its own yd) and TRACK show, sent 3 clocks after the phase
+first appears in ``JOB_STATUS``. TRACK runs with the slot strobes of the
+traffic stopped and ``STROBE_TIMEOUT`` at 6,000, so its trial and every flip
+back wait for the timeout. Each ABORT is timed from the write to the rising
+``o_irq`` and checked against the bound of the interface specification,
+computed by the testbench from N, ``LAGS`` and ``STROBE_TIMEOUT``.
+
 ``make test-seq_small`` checks that the Small-cell build refuses IDENTIFY and
 still runs REF_CAPTURE and MONITOR.
 
@@ -444,13 +462,44 @@ TRACK                                      committed, -65.5 dB     30,488
 VERIFY of the reloaded IDENTIFY set        committed, -64.9 dB     3,484
 IDENTIFY with ALIGN_FIXED, KNOWN clear     ERR_NO_ALIGNMENT
 IDENTIFY with ALIGN_FIXED                  committed               28,416
-ABORT during IDENTIFY                      ERR_ABORTED             2,681
+ABORT during IDENTIFY                      ERR_ABORTED             2,590
 IDENTIFY, delay on the guard lag           ERR_OUT_OF_WINDOW
-ABORT during the estimate                  ERR_ABORTED             8,307
+ABORT during the estimate                  ERR_ABORTED             8,296
 IDENTIFY, N = 8,192, K = 8, L = 16         committed               724,837
 Small-cell IDENTIFY                        ERR_REFUSED_WRITE
 Small-cell MONITOR in bypass               -32.0 dB
 =========================================  ======================  =========
+
+The clocks from the ABORT write to the interrupt in the sweep were as
+follows, against the bound ``256 + W + R``.
+
+==============  =========================  ========  ========
+Job             Phase                      Clocks    Bound
+==============  =========================  ========  ========
+IDENTIFY        REF                        16        256
+IDENTIFY        SETTLE                     93        256
+IDENTIFY        INIT                       572       768
+IDENTIFY        CAPTURE                    88        256
+IDENTIFY        ALIGN                      6,891     14,768
+IDENTIFY        UPDATE                     615       768
+IDENTIFY        FIT                        50        35,256
+IDENTIFY        SOLVE                      13,426    35,256
+IDENTIFY        LUT                        1,087     35,256
+IDENTIFY        BASELINE                   91        35,256
+IDENTIFY        TRIAL                      53        256
+IDENTIFY        VERIFY                     55        768
+IDENTIFY        DECIDE                     62        256
+IDENTIFY        RESTORE                    1         768
+TRACK           CAPTURE                    15        256
+TRACK           UPDATE                     572       768
+TRACK           FIT                        49        35,256
+TRACK           SOLVE                      13,563    35,256
+TRACK           LUT                        1,087     35,256
+TRACK           TRIAL                      6,042     6,256
+TRACK           VERIFY                     6,048     6,768
+TRACK           DECIDE                     6,050     6,256
+TRACK           RESTORE                    1         6,256
+==============  =========================  ========  ========
 
 The run at N = 8,192 captures its own yd and is started by hand with
 ``+ITERATIONS=8 +LOG2_L=4 +LOG2_N=13 +OWN_REF`` on the same testbench. Its

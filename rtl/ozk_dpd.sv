@@ -270,7 +270,9 @@ module ozk_dpd
   logic play_new;
   cap_mem_e play_buffer;
   logic [CAP_INDEX_W-1:0] play_index;
+  logic play_active;
   logic pass_start;
+  logic pass_abort;
   ilc_pass_e pass_kind;
   logic [ILC_ITER_W-1:0] pass_iteration;
   cap_mem_e pass_src;
@@ -281,6 +283,7 @@ module ozk_dpd
   logic pass_done;
   logic pass_fail;
   err_e pass_err;
+  logic cond_busy;
   fp32_t err_norm;
   fp32_t ref_norm;
   logic gram_start;
@@ -329,6 +332,7 @@ module ozk_dpd
       .i_ref_written    (ref_written),
       .i_bank_status    (bank_status),
       .i_act_sel        (live_sel),
+      .i_act_drain      (drain),
       .o_job_busy       (job_busy),
       .o_job_chain      (job_chain),
       .o_job_bypass     (job_bypass),
@@ -358,6 +362,7 @@ module ozk_dpd
       .o_play_source    (play_source),
       .o_play_stop      (play_stop),
       .i_play_new       (play_new),
+      .i_play_active    (play_active),
       .i_play_buffer    (play_buffer),
       .o_pass_start     (pass_start),
       .o_pass_kind      (pass_kind),
@@ -366,10 +371,12 @@ module ozk_dpd
       .o_pass_dst       (pass_dst),
       .o_pass_mode      (pass_mode),
       .o_pass_log2_l    (pass_log2_l),
+      .o_pass_abort     (pass_abort),
       .i_pass_busy      (pass_busy),
       .i_pass_done      (pass_done),
       .i_pass_fail      (pass_fail),
       .i_pass_err       (pass_err),
+      .i_cond_busy      (cond_busy),
       .i_err_norm       (err_norm),
       .i_ref_norm       (ref_norm),
       .i_auto_step      (auto_step),
@@ -484,7 +491,6 @@ module ozk_dpd
   reject_e cap_reason;
   logic [REJECT_REASONS-1:0][REJECT_COUNT_W-1:0] reject_count;
   logic obs_bank;
-  logic cond_busy;
   logic [1:0] slot;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -600,8 +606,7 @@ module ozk_dpd
 
   // ILC engine
   /* verilator lint_off UNUSEDSIGNAL */
-  // playback activity, steps and halvings are status the registers do not map yet
-  logic play_active;
+  // steps and halvings are status the registers do not map yet
   logic [STEP_W-1:0] step_used;
   logic [ILC_HALVING_W-1:0] halvings;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -609,7 +614,7 @@ module ozk_dpd
   ozk_ilc u_ilc (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
-      .i_abort              (1'b0),
+      .i_abort              (pass_abort),
       .i_play_start         (play_start),
       .i_play_source        (play_source),
       .i_play_log2_n        (job_ilc_cfg.log2_n),

@@ -43,6 +43,7 @@ module ozk_seq
     // bank manager and actuators
     input bank_status_t [CHAINS-1:0] i_bank_status,
     input sel_e [CHAINS-1:0] i_act_sel,
+    input logic [CHAINS-1:0] i_act_drain,
     output logic o_job_busy,
     output logic [CHAIN_W-1:0] o_job_chain,
     output logic o_job_bypass,
@@ -78,6 +79,7 @@ module ozk_seq
     output cap_mem_e o_play_source,
     output logic o_play_stop,
     input logic i_play_new,
+    input logic i_play_active,
     input cap_mem_e i_play_buffer,
     output logic o_pass_start,
     output ilc_pass_e o_pass_kind,
@@ -86,10 +88,12 @@ module ozk_seq
     output cap_mem_e o_pass_dst,
     output cap_mode_e o_pass_mode,
     output logic [2:0] o_pass_log2_l,
+    output logic o_pass_abort,
     input logic i_pass_busy,
     input logic i_pass_done,
     input logic i_pass_fail,
     input err_e i_pass_err,
+    input logic i_cond_busy,
     input fp32_t i_err_norm,
     input fp32_t i_ref_norm,
     input logic [STEP_W-1:0] i_auto_step,
@@ -158,6 +162,8 @@ module ozk_seq
   logic bypass_r, bypass_nxt;
   logic playing_r, playing_nxt;
   logic play_fresh_r;
+  logic replay_r, replay_nxt;
+  logic pass_abort_r;
   logic [31:0] unwind_clocks_r;
 
   ilc_cfg_t ilc_cfg_r;
@@ -199,16 +205,19 @@ module ozk_seq
   bank_status_t status;
   /* verilator lint_on UNUSEDSIGNAL */
   sel_e act_sel;
+  logic act_drain;
   align_t chain_align;
 
   always_comb begin
     status = i_bank_status[0];
     act_sel = i_act_sel[0];
+    act_drain = i_act_drain[0];
     chain_align = i_align[0];
     for (int c = 0; c < CHAINS; c++) begin
       if (chain_r == CHAIN_W'(c)) begin
-        status  = i_bank_status[c];
+        status = i_bank_status[c];
         act_sel = i_act_sel[c];
+        act_drain = i_act_drain[c];
       end
       if (chain_nxt == CHAIN_W'(c)) chain_align = i_align[c];
     end
@@ -467,8 +476,9 @@ module ozk_seq
     auto_nxt = auto_r;
     abort_nxt = abort_r || (cmd_abort && state_r != ST_IDLE);
     result_nxt = result_r;
-    bypass_nxt = bypass_r || ilc_play_start;
-    playing_nxt = playing_r || ilc_play_start;
+    bypass_nxt = bypass_r;
+    playing_nxt = playing_r;
+    replay_nxt = replay_r;
     log_nxt = '0;
     done_nxt = 1'b0;
     error_nxt = 1'b0;
@@ -502,6 +512,7 @@ module ozk_seq
         abort_nxt   = 1'b0;
         bypass_nxt  = 1'b0;
         playing_nxt = 1'b0;
+        replay_nxt  = 1'b0;
         if (cmd_new) begin
           state_nxt = ST_START;
           job_nxt = i_job_cmd.job;
@@ -779,8 +790,8 @@ module ozk_seq
         trial_stop = 1'b1;
         o_cap_abort = i_cap_busy;
         o_fit_abort = 1'b1;
-        if (!ilc_busy && !trial_busy && !i_cap_busy && !i_pass_busy && !i_fit_busy &&
-            !decide_busy && !i_align_busy) begin
+        if (!ilc_busy && !trial_busy && !i_cap_busy && !i_pass_busy && !i_cond_busy &&
+            !i_fit_busy && !decide_busy && !i_align_busy) begin
           state_nxt = ST_ABORT_OP;
         end
       end
@@ -795,9 +806,16 @@ module ozk_seq
       end
 
       // The source goes back to traffic only once the final flip is acknowledged,
-      // because the playback supplies the frame strobes until then.
+      // because the playback supplies the frame strobes until then. A playback
+      // stopped by the unwind is started again once, so its first pair is the
+      // strobe of the flip that is armed by then.
       ST_RESTORE: begin
         bypass_nxt = 1'b0;
+        if (playing_r && !i_play_active && !replay_r && !bypass_r && !live_restored) begin
+          o_play_start = 1'b1;
+          o_play_source = i_play_buffer;
+          replay_nxt = 1'b1;
+        end
         if (live_restored && !bypass_r) begin
           o_play_stop = playing_r;
           playing_nxt = 1'b0;
@@ -814,10 +832,14 @@ module ozk_seq
         if (i_bank_op_done) state_nxt = ST_END;
       end
 
+      // Pairs of the old selection leave the actuator before the job ends, so
+      // the shadow bank takes APB writes as soon as the interrupt is seen.
       ST_END: begin
-        done_nxt  = result_r == ERR_NONE;
-        error_nxt = result_r != ERR_NONE;
-        state_nxt = ST_IDLE;
+        if (!act_drain) begin
+          done_nxt  = result_r == ERR_NONE;
+          error_nxt = result_r != ERR_NONE;
+          state_nxt = ST_IDLE;
+        end
       end
 
       default: state_nxt = ST_IDLE;
@@ -839,6 +861,8 @@ module ozk_seq
     end
 
     if (failing) begin
+      bypass_nxt = bypass_r;
+      playing_nxt = playing_r;
       result_nxt = fail_code;
       log_nxt = '{valid: 1'b1, code: fail_code, chain: chain_r, phase: fail_phase};
       state_nxt = ST_UNWIND;
@@ -851,6 +875,12 @@ module ozk_seq
       o_play_start = 1'b0;
       o_fit_start = 1'b0;
       take_live = 1'b0;
+    end
+
+    // the iterations play u(k) with the chain held in bypass
+    if (o_play_start && ilc_play_start) begin
+      bypass_nxt  = 1'b1;
+      playing_nxt = 1'b1;
     end
   end
 
@@ -883,6 +913,8 @@ module ozk_seq
       clocks_r <= '0;
       bypass_r <= 1'b0;
       playing_r <= 1'b0;
+      replay_r <= 1'b0;
+      pass_abort_r <= 1'b0;
       play_fresh_r <= 1'b0;
       unwind_clocks_r <= '0;
       fit_done_r <= 1'b0;
@@ -904,6 +936,8 @@ module ozk_seq
       result_r <= result_nxt;
       bypass_r <= bypass_nxt;
       playing_r <= playing_nxt;
+      replay_r <= replay_nxt;
+      pass_abort_r <= state_nxt == ST_UNWIND && state_r != ST_UNWIND;
       o_log <= log_nxt;
       o_job_done <= done_nxt;
       o_job_error <= error_nxt;
@@ -1056,6 +1090,10 @@ module ozk_seq
   assign o_cap_cfg = state_r == ST_IDLE ? i_cap_cfg : cap_cfg_r;
   assign o_solver_cfg = state_r == ST_IDLE ? i_solver_cfg : solver_cfg_r;
   assign o_align = state_r == ST_IDLE ? chain_align : align_r;
+
+  // The unwind stops the ILC engine on its first clock, so a running pass and
+  // the playback end at once. The read stream of the pass still runs out.
+  assign o_pass_abort = pass_abort_r;
 
   assign o_job_busy = state_r != ST_IDLE;
   assign o_job_chain = chain_r;

@@ -111,7 +111,7 @@ module ozk_tb_seq
 
   // watchdog
   initial begin
-    if (!$value$plusargs("MAX_CLOCKS=%d", max_clocks)) max_clocks = 400000;
+    if (!$value$plusargs("MAX_CLOCKS=%d", max_clocks)) max_clocks = 2000000;
     if (!$value$plusargs("LOOP_DELAY=%d", loop_delay)) loop_delay = LOOP_DELAY;
     if (!$value$plusargs("COMPRESSION=%f", compression)) compression = COMPRESSION;
     if (!$value$plusargs("ITERATIONS=%d", iterations)) iterations = ITERATIONS;
@@ -166,10 +166,12 @@ module ozk_tb_seq
     sample_index = 0;
   end
 
+  logic slots_on = 1'b1;
+
   always @(posedge clk) begin
     for (int c = 0; c < CHAINS; c++) begin
       tx_valid[c] <= rst_n;
-      tx_slot[c] <= rst_n && (sample_index / 2) % 64'(SLOT_PAIRS) == 0;
+      tx_slot[c] <= rst_n && slots_on && (sample_index / 2) % 64'(SLOT_PAIRS) == 0;
       tx_pair[c][0] <= traffic_sample(sample_index, c);
       tx_pair[c][1] <= traffic_sample(sample_index + 1, c);
     end
@@ -228,6 +230,7 @@ module ozk_tb_seq
     penable = 1'b1;
     @(posedge clk);
     while (!pready) @(posedge clk);
+    write_done_cycle = cycle;
     rdata = prdata;
     error = pslverr;
     @(negedge clk);
@@ -236,6 +239,7 @@ module ozk_tb_seq
   endtask
 
   int failures;
+  longint unsigned write_done_cycle;
 
   task automatic write_reg(input logic [15:0] addr, input logic [31:0] value);
     logic [31:0] rdata;
@@ -396,6 +400,131 @@ module ozk_tb_seq
     read_reg(chain_reg(CHAIN, CH_ALIGN_STEP), words[4]);
   endtask
 
+  // ABORT bound, ABORT_FIXED + W + R clocks from the edge that completes the
+  // JOB_CMD write to the first edge with o_irq high
+  localparam int ABORT_FIXED = 256;
+  localparam int SOLVE_BUDGET = 35000;
+  localparam int SEARCH_PASS_BOUND = 5000;
+  localparam int SEARCH_PASS_LAGS = 16;
+  localparam int REFINE_BOUND = 4000;
+  localparam int STROBE_TIMEOUT_SWEEP = 6000;
+
+  function automatic longint abort_bound(job_e job, phase_e phase, int search_lags,
+                                         longint strobe_timeout);
+    longint pairs;
+    longint wait_clocks;
+    longint restore_clocks;
+    pairs = 64'd1 << (log2_n - 1);
+    wait_clocks = 0;
+    restore_clocks = 0;
+    case (phase)
+      PHASE_INIT, PHASE_UPDATE, PHASE_VERIFY: wait_clocks = pairs;
+      PHASE_ALIGN: begin
+        wait_clocks = SEARCH_PASS_BOUND * ((search_lags + 2 + SEARCH_PASS_LAGS - 1) / SEARCH_PASS_LAGS)
+            + pairs + REFINE_BOUND;
+      end
+      PHASE_FIT, PHASE_SOLVE, PHASE_LUT: wait_clocks = SOLVE_BUDGET;
+      PHASE_BASELINE: wait_clocks = job == JOB_IDENTIFY ? SOLVE_BUDGET : pairs;
+      PHASE_RESTORE: wait_clocks = job == JOB_TRACK ? 0 : pairs;
+      default: wait_clocks = 0;
+    endcase
+    if (job == JOB_TRACK && phase inside {PHASE_TRIAL, PHASE_VERIFY, PHASE_DECIDE, PHASE_RESTORE}) begin
+      restore_clocks = strobe_timeout;
+    end
+    return ABORT_FIXED + wait_clocks + restore_clocks;
+  endfunction
+
+  // starts the job, sends ABORT a few clocks into the given phase and checks
+  // the time to the interrupt against the bound
+  task automatic abort_in_phase(input job_e job, input logic use_ref, input phase_e phase,
+                                input int search_lags, input longint strobe_timeout,
+                                output int clocks_taken, output logic seen);
+    logic [31:0] status;
+    logic [31:0] clocks;
+    logic [1:0] live;
+    longint unsigned started;
+    longint unsigned sent;
+    longint bound;
+    string what;
+    what = $sformatf("ABORT of job %0d in phase %0d", job, phase);
+    clocks_taken = 0;
+    write_reg(REG_JOB_CMD, 32'(job) | (32'(CHAIN) << 4) | (32'(use_ref) << 8));
+    started = cycle;
+    seen = 1'b0;
+    while (u_dut.job_status.busy || cycle < started + 4) begin
+      @(posedge clk);
+      if (u_dut.job_status.busy && u_dut.job_status.phase == phase) begin
+        seen = 1'b1;
+        break;
+      end
+    end
+    if (seen) begin
+      repeat (3) @(posedge clk);
+      write_reg(REG_JOB_CMD, 32'(JOB_ABORT));
+      sent = write_done_cycle;
+      while (!irq) @(posedge clk);
+      clocks_taken = int'(cycle - sent);
+      bound = abort_bound(job, phase, search_lags, strobe_timeout);
+      if (longint'(clocks_taken) > bound) begin
+        $display("seq_smoke: %s took %0d clocks, bound %0d", what, clocks_taken, bound);
+        failures++;
+      end
+    end
+    wait_job(status, clocks);
+    if (seen && phase != PHASE_RESTORE && phase != PHASE_DECIDE &&
+        status[20:16] != 5'(ERR_ABORTED)) begin
+      $display("seq_smoke: %s ended with code %0d", what, status[20:16]);
+      failures++;
+    end
+    if (status[20:16] == 5'(ERR_ABORTED)) begin
+      check_log(ERR_ABORTED, what);
+    end else begin
+      read_reg(REG_LOG_STATUS, status);
+      for (int entry = 0; entry < int'(status[4:0]); entry++) read_reg(REG_LOG_DATA, clocks);
+    end
+    check_live(what, live);
+  endtask
+
+  // ABORT in every phase of IDENTIFY, then of TRACK with the slot strobes stopped
+  task automatic abort_sweep(output string figures);
+    int   clocks_taken;
+    logic seen;
+    int   aborted;
+    figures = "";
+    write_reg(REG_ILC_CTRL, ilc_ctrl);
+    write_reg(REG_CAP_SEARCH_WINDOW, 32'(loop_delay - SEARCH_MARGIN) | (32'(SEARCH_LAGS) << 16));
+    aborted = 0;
+    for (int phase = PHASE_REF; phase <= PHASE_RESTORE; phase++) begin
+      abort_in_phase(JOB_IDENTIFY, 1'b0, phase_e'(phase), SEARCH_LAGS, 0, clocks_taken, seen);
+      if (seen) begin
+        aborted++;
+        figures = {figures, $sformatf(" I%0d:%0d", phase, clocks_taken)};
+      end
+    end
+    if (aborted < 10) begin
+      $display("seq_smoke: IDENTIFY showed only %0d phases to abort", aborted);
+      failures++;
+    end
+
+    program_alignment(1'b1);
+    write_reg(REG_STROBE_TIMEOUT, 32'(STROBE_TIMEOUT_SWEEP));
+    slots_on = 1'b0;
+    aborted  = 0;
+    for (int phase = PHASE_CAPTURE; phase <= PHASE_RESTORE; phase++) begin
+      abort_in_phase(JOB_TRACK, 1'b0, phase_e'(phase), SEARCH_LAGS, STROBE_TIMEOUT_SWEEP,
+                     clocks_taken, seen);
+      if (seen) begin
+        aborted++;
+        figures = {figures, $sformatf(" T%0d:%0d", phase, clocks_taken)};
+      end
+    end
+    slots_on = 1'b1;
+    if (aborted < 6) begin
+      $display("seq_smoke: TRACK showed only %0d phases to abort", aborted);
+      failures++;
+    end
+  endtask
+
   // REF_CAPTURE, IDENTIFY, MONITOR, TRACK and an ABORT on the Macro datapath
   task automatic macro_sequence();
     logic [31:0] status;
@@ -416,6 +545,7 @@ module ozk_tb_seq
     real estimated_delay;
     int starts_before;
     logic [31:0] log_word;
+    string abort_figures;
 
     // The first identification estimates the alignment itself, starting from
     // registers that hold no alignment.
@@ -593,6 +723,9 @@ module ozk_tb_seq
       $display("seq_smoke: ABORT during the estimate changed the live bank");
       failures++;
     end
+
+    abort_sweep(abort_figures);
+    $display("seq_smoke: ABORT clocks by job and phase%s", abort_figures);
 
     summary = $sformatf(
         "IDENTIFY committed in %0d clocks with delay %.4f estimated (plant %0d), NMSE bypass %.1f dB, candidate %.1f dB, monitor %.1f dB, track %.1f dB, verify %.1f dB, abort after %0d clocks",
