@@ -191,6 +191,12 @@ job that ends leaves its chain in traffic with its live set, and the
 pairs of any selection the job armed have left the actuator (the
 ``ACT_LATENCY + 4`` clock drain is over) before ``JOB_STATUS.BUSY`` falls.
 
+A job that captures its own REF (REF_CAPTURE, and IDENTIFY or VERIFY
+without ``JOB_CMD.USE_REF``) takes N/2 consecutive pairs of the chain
+input, starting at the first valid pair after the capture starts. With
+``JOB_CMD.SLOT_START`` set it starts at the first valid pair with
+``i_tx_slot`` high instead, and that pair's lane 0 is REF sample 0.
+
 Abort
 ~~~~~
 

@@ -148,6 +148,13 @@ Global registers
      - WO
      - 0
      - IDENTIFY uses the REF already loaded for this chain instead of capturing its own.
+   * -
+     -
+     - 9
+     - SLOT_START
+     - WO
+     - 0
+     - The job's own capture of REF starts at the next valid pair with a slot strobe.
    * - 0x0024
      - JOB_STATUS
      - 0
@@ -479,6 +486,13 @@ otherwise the write is refused. The sequencer itself refuses a job that its
 own state does not allow (for example TRACK while the live bank's
 theta-valid flag is clear, or IDENTIFY with ``USE_REF`` and no REF loaded for
 the chain) and reports it as a job error with its code in the log.
+
+REF_CAPTURE, and IDENTIFY or VERIFY without ``USE_REF``, capture the chain
+input into REF from the next valid pair after the capture starts. With
+``SLOT_START`` set the capture starts instead at the next valid pair that
+carries ``i_tx_slot``, so REF sample 0 is the first sample of a slot. A
+chain whose slot strobes have stopped then fails the capture on
+``CAP_WATCHDOG``. The bit has no effect on live and averaged captures.
 
 An ``ILC_CTRL`` write outside the listed ranges is refused and the register
 keeps its value. So is a ``CAP_CTRL`` write with ``ORX_SELECT`` not below

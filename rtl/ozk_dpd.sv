@@ -258,6 +258,7 @@ module ozk_dpd
   logic cap_start;
   logic cap_abort;
   cap_mode_e cap_mode;
+  logic cap_use_strobe;
   logic [3:0] cap_log2_n;
   logic [2:0] cap_log2_l;
   logic cap_busy;
@@ -345,6 +346,7 @@ module ozk_dpd
       .o_cap_start      (cap_start),
       .o_cap_abort      (cap_abort),
       .o_cap_mode       (cap_mode),
+      .o_cap_use_strobe (cap_use_strobe),
       .o_cap_log2_n     (cap_log2_n),
       .o_cap_log2_l     (cap_log2_l),
       .i_cap_busy       (cap_busy),
@@ -557,7 +559,7 @@ module ozk_dpd
       .i_cap_log2_n         (cap_log2_n),
       .i_cap_log2_l         (cap_log2_l),
       .i_cap_chain          (job_chain),
-      .i_cap_use_strobe     (1'b0),
+      .i_cap_use_strobe     (cap_use_strobe),
       .o_cap_busy           (cap_busy),
       .o_cap_done           (cap_done),
       .o_cap_fail           (cap_fail),

@@ -407,6 +407,7 @@ package ozk_pkg;
     job_e job;
     logic [CHAIN_W-1:0] chain;
     logic use_ref;
+    logic slot_start;
   } job_cmd_t;
 
   typedef struct packed {

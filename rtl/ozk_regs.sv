@@ -206,6 +206,7 @@ module ozk_regs
 
   localparam int JOB_FIELD_CHAIN = 4;
   localparam int JOB_FIELD_USE_REF = 8;
+  localparam int JOB_FIELD_SLOT_START = 9;
   localparam int LOG_FIELD_CHAIN = 8;
   localparam int LOG_FIELD_PHASE = 12;
   localparam int LOG_FIELD_VALID = 31;
@@ -667,6 +668,7 @@ module ozk_regs
       job_cmd_r.job <= cmd_job;
       job_cmd_r.chain <= cmd_word[JOB_FIELD_CHAIN+:CHAIN_W];
       job_cmd_r.use_ref <= cmd_word[JOB_FIELD_USE_REF];
+      job_cmd_r.slot_start <= cmd_word[JOB_FIELD_SLOT_START];
     end
   end
 

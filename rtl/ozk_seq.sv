@@ -58,6 +58,7 @@ module ozk_seq
     output logic o_cap_start,
     output logic o_cap_abort,
     output cap_mode_e o_cap_mode,
+    output logic o_cap_use_strobe,
     output logic [3:0] o_cap_log2_n,
     output logic [2:0] o_cap_log2_l,
     input logic i_cap_busy,
@@ -155,6 +156,7 @@ module ozk_seq
   job_e job_r, job_nxt;
   logic [CHAIN_W-1:0] chain_r, chain_nxt;
   logic use_ref_r, use_ref_nxt;
+  logic slot_start_r, slot_start_nxt;
   logic auto_r, auto_nxt;
   logic abort_r, abort_nxt;
   err_e result_r, result_nxt;
@@ -473,6 +475,7 @@ module ozk_seq
     job_nxt = job_r;
     chain_nxt = chain_r;
     use_ref_nxt = use_ref_r;
+    slot_start_nxt = slot_start_r;
     auto_nxt = auto_r;
     abort_nxt = abort_r || (cmd_abort && state_r != ST_IDLE);
     result_nxt = result_r;
@@ -518,12 +521,14 @@ module ozk_seq
           job_nxt = i_job_cmd.job;
           chain_nxt = i_job_cmd.chain;
           use_ref_nxt = i_job_cmd.use_ref;
+          slot_start_nxt = i_job_cmd.slot_start;
           auto_nxt = 1'b0;
         end else if (visit) begin
           state_nxt = ST_START;
           job_nxt = visit_job;
           chain_nxt = visit_chain;
           use_ref_nxt = 1'b0;
+          slot_start_nxt = 1'b0;
           auto_nxt = 1'b1;
         end
         if (state_nxt == ST_START) result_nxt = ERR_NONE;
@@ -536,6 +541,7 @@ module ozk_seq
           job_nxt = i_job_cmd.job;
           chain_nxt = i_job_cmd.chain;
           use_ref_nxt = i_job_cmd.use_ref;
+          slot_start_nxt = i_job_cmd.slot_start;
           auto_nxt = 1'b0;
         end else if (auto_r && cmd_abort) begin
           abort_nxt = 1'b0;
@@ -889,6 +895,7 @@ module ozk_seq
     o_bank_op = main_op == BANK_OP_NONE ? trial_op : main_op;
     o_cap_start = main_cap_start || ilc_cap_start || trial_cap_start;
     o_cap_mode = main_cap_start ? main_cap_mode : (live_job ? CAP_MODE_LIVE : CAP_MODE_AVERAGED);
+    o_cap_use_strobe = slot_start_r && o_cap_mode == CAP_MODE_REFERENCE;
     o_cap_log2_l = o_cap_mode == CAP_MODE_AVERAGED ? ilc_cfg_r.log2_l : '0;
     o_pass_start = main_pass_start || ilc_pass_start || trial_pass_start;
     o_pass_kind = ilc_pass_start ? ilc_pass_kind : (main_pass_start ? main_pass_kind : PASS_NMSE);
@@ -907,6 +914,7 @@ module ozk_seq
       job_r <= JOB_NONE;
       chain_r <= '0;
       use_ref_r <= 1'b0;
+      slot_start_r <= 1'b0;
       auto_r <= 1'b0;
       abort_r <= 1'b0;
       result_r <= ERR_NONE;
@@ -931,6 +939,7 @@ module ozk_seq
       job_r <= job_nxt;
       chain_r <= chain_nxt;
       use_ref_r <= use_ref_nxt;
+      slot_start_r <= slot_start_nxt;
       auto_r <= auto_nxt;
       abort_r <= abort_nxt;
       result_r <= result_nxt;

@@ -19,7 +19,8 @@ reg(G,0x014,"IRQ_ENABLE","Interrupt enable, same bit positions as IRQ_STATUS.",[
 reg(G,0x020,"JOB_CMD","Job command. Reads return zero.",[
  (2,0,"JOB","WO","0","Job code (job_e): 1 REF_CAPTURE, 2 IDENTIFY, 3 TRACK, 4 MONITOR, 5 VERIFY, 7 ABORT."),
  (5,4,"CHAIN","WO","0","Chain the job works on. Ignored for ABORT."),
- (8,8,"USE_REF","WO","0","IDENTIFY uses the REF already loaded for this chain instead of capturing its own.")])
+ (8,8,"USE_REF","WO","0","IDENTIFY uses the REF already loaded for this chain instead of capturing its own."),
+ (9,9,"SLOT_START","WO","0","The job's own capture of REF starts at the next valid pair with a slot strobe instead of the next valid pair.")])
 reg(G,0x024,"JOB_STATUS","State of the running job, or of the last one when idle.",[
  (0,0,"BUSY","RO","0","A job runs."),
  (6,4,"JOB","RO","0","Job code."),

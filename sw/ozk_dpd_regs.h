@@ -82,6 +82,8 @@
 #define OZK_JOB_CMD_CHAIN_MASK                   0x00000030u
 #define OZK_JOB_CMD_USE_REF_SHIFT                8u
 #define OZK_JOB_CMD_USE_REF_MASK                 0x00000100u
+#define OZK_JOB_CMD_SLOT_START_SHIFT             9u
+#define OZK_JOB_CMD_SLOT_START_MASK              0x00000200u
 
 /* JOB_STATUS */
 #define OZK_JOB_STATUS_BUSY_SHIFT                0u

@@ -296,6 +296,12 @@ module ozk_tb_seq
     wait_job(status, clocks);
   endtask
 
+  task automatic run_job_word(input logic [31:0] command, output logic [31:0] status,
+                              output logic [31:0] clocks);
+    write_reg(REG_JOB_CMD, command);
+    wait_job(status, clocks);
+  endtask
+
   // every log entry must be the one expected, ERR_NONE expects none
   task automatic check_log(input err_e expected, input string job);
     logic [31:0] value;
@@ -398,6 +404,58 @@ module ozk_tb_seq
     read_reg(chain_reg(CHAIN, CH_ALIGN_GAIN_I), words[2]);
     read_reg(chain_reg(CHAIN, CH_ALIGN_GAIN_Q), words[3]);
     read_reg(chain_reg(CHAIN, CH_ALIGN_STEP), words[4]);
+  endtask
+
+  // REF_CAPTURE with JOB_CMD.SLOT_START, sent just after a slot strobe, so a
+  // capture from the next valid pair would not start on a slot
+  localparam int SLOT_START_BIT = 9;
+  localparam int SLOT_SAMPLES = 2 * SLOT_PAIRS;
+  localparam int CHECKED_SAMPLES = 8;
+
+  task automatic slot_start_capture(output string figures);
+    logic [31:0] status;
+    logic [31:0] clocks;
+    logic [31:0] word;
+    iq_t ref_sample[CHECKED_SAMPLES];
+    iq_t expected;
+    longint unsigned slot_index;
+    int mismatches;
+    do @(posedge clk); while (!tx_slot[CHAIN]);
+    slot_index = sample_index / SLOT_SAMPLES;
+    repeat (16) @(posedge clk);
+    run_job_word(32'(JOB_REF_CAPTURE) | (32'(CHAIN) << 4) | (32'd1 << SLOT_START_BIT), status,
+                 clocks);
+    if (status[20:16] != 5'd0) begin
+      $display("seq_smoke: REF_CAPTURE from a slot strobe ended with code %0d", status[20:16]);
+      failures++;
+    end
+    check_log(ERR_NONE, "REF_CAPTURE from a slot strobe");
+    write_reg(REG_CAP_WINDOW_PAGE, 32'(CAP_MEM_REF));
+    for (int n = 0; n < CHECKED_SAMPLES; n++) begin
+      read_reg(WIN_CAP_BASE + 16'(8 * n), word);
+      ref_sample[n].i = word[15:0];
+      read_reg(WIN_CAP_BASE + 16'(8 * n + 4), word);
+      ref_sample[n].q = word[15:0];
+    end
+
+    // REF sample 0 must be lane 0 of the first slot pair after the command
+    mismatches = 0;
+    for (int n = 0; n < CHECKED_SAMPLES; n++) begin
+      expected = traffic_sample((slot_index + 1) * SLOT_SAMPLES + 64'(n), CHAIN);
+      if (ref_sample[n] != expected) mismatches++;
+    end
+    if (mismatches != 0) begin
+      $display(
+          "seq_smoke: REF from a slot strobe differs from the slot start in %0d of %0d samples",
+          mismatches, CHECKED_SAMPLES);
+      failures++;
+    end
+    figures = $sformatf(
+        "REF_CAPTURE from a slot strobe in %0d clocks, %0d of %0d samples off",
+        clocks,
+        mismatches,
+        CHECKED_SAMPLES
+    );
   endtask
 
   // ABORT bound, ABORT_FIXED + W + R clocks from the edge that completes the
@@ -546,6 +604,7 @@ module ozk_tb_seq
     int starts_before;
     logic [31:0] log_word;
     string abort_figures;
+    string slot_figures;
 
     // The first identification estimates the alignment itself, starting from
     // registers that hold no alignment.
@@ -723,6 +782,9 @@ module ozk_tb_seq
       $display("seq_smoke: ABORT during the estimate changed the live bank");
       failures++;
     end
+
+    slot_start_capture(slot_figures);
+    $display("seq_smoke: %s", slot_figures);
 
     abort_sweep(abort_figures);
     $display("seq_smoke: ABORT clocks by job and phase%s", abort_figures);
