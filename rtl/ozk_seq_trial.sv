@@ -238,6 +238,10 @@ module ozk_seq_trial
   a_trial_not_writing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_bank_op == BANK_OP_TRIAL |-> i_shadow_open && !i_writing);
+
+  a_decide_from_decision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_decide_start |-> state_r == TR_DECIDE && !stop_nxt);
 `endif
 
 endmodule

@@ -388,6 +388,31 @@ module ozk_tb_seq
     end
   end
 
+  // PLAY buffers read by the correlator, which reads PLAY only for H^H r
+  longint unsigned play_read_cycle[2];
+
+  always @(posedge clk) begin
+    if (!rst_n) play_read_cycle <= '{0, 0};
+    if (u_dut.cap_corr_req.req && u_dut.cap_corr_req.mem == CAP_MEM_PLAY0) begin
+      play_read_cycle[0] <= cycle;
+    end
+    if (u_dut.cap_corr_req.req && u_dut.cap_corr_req.mem == CAP_MEM_PLAY1) begin
+      play_read_cycle[1] <= cycle;
+    end
+  end
+
+  // u(k+1) goes to the PLAY buffer that u(k) is not in, starting from u1 in
+  // PLAY0, and the tracking pass writes PLAY0
+  task automatic check_rhs_buffer(input string job, input longint unsigned started,
+                                  input int buffer);
+    for (int b = 0; b < 2; b++) begin
+      if ((play_read_cycle[b] > started) != (b == buffer)) begin
+        $display("seq_smoke: %s fit read PLAY%0d %0s", job, b, b == buffer ? "never" : "as well");
+        failures++;
+      end
+    end
+  endtask
+
   // the plant's alignment programmed as known, with ALIGN_FIXED chosen
   task automatic program_alignment(input logic fixed);
     write_reg(REG_ILC_CTRL, ilc_ctrl | (32'(fixed) << ALIGN_FIXED_BIT));
@@ -604,6 +629,7 @@ module ozk_tb_seq
     int starts_before;
     logic [31:0] log_word;
     string abort_figures;
+    longint unsigned job_started;
     string slot_figures;
 
     // The first identification estimates the alignment itself, starting from
@@ -618,8 +644,10 @@ module ozk_tb_seq
     if (status[20:16] != 5'd0) failures++;
     check_log(ERR_NONE, "REF_CAPTURE");
 
+    job_started = cycle;
     run_job(JOB_IDENTIFY, !$test$plusargs("OWN_REF"), status, clocks);
     identify_clocks = clocks;
+    check_rhs_buffer("IDENTIFY", job_started, iterations % 2);
     $display("seq_smoke: IDENTIFY result %0d in %0d clocks", status[20:16], clocks);
     if (status[20:16] != 5'd0) failures++;
     check_log(ERR_NONE, "IDENTIFY");
@@ -656,7 +684,9 @@ module ozk_tb_seq
 
     // tracking commits or rolls back, and either way the chain stays live
     live_before = live;
+    job_started = cycle;
     run_job(JOB_TRACK, 1'b0, status, clocks);
+    check_rhs_buffer("TRACK", job_started, 0);
     read_nmse(1'b1, track_db);
     $display("seq_smoke: TRACK result %0d in %0d clocks, candidate NMSE %.1f dB", status[20:16],
              clocks, track_db);

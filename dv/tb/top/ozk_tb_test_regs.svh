@@ -133,6 +133,19 @@ task automatic test_regs();
   expect_read("JOB_STATUS", REG_JOB_STATUS, 32'h0);
   check_log(1'b0);
 
+  // DISCARD of an APB load acts only with byte 0 strobed
+  for (int c = 0; c < CHAINS; c++) begin
+    string name;
+    name = $sformatf("CH%0d_STATUS", c);
+    u_apb.write(WIN_LUT_BASE + 16'(c * 'h1000), 32'h2000_0000);
+    expect_read({name, " after a LUT load"}, chain_reg(c, CH_STATUS), 32'h0000_0110);
+    u_apb.write(chain_reg(c, CH_CTRL), 32'h0000_0002, 4'b1110);
+    expect_read({name, " after DISCARD without its byte"}, chain_reg(c, CH_STATUS), 32'h0000_0110);
+    u_apb.write(chain_reg(c, CH_CTRL), 32'h0000_0002, 4'b0001);
+    expect_read({name, " after DISCARD"}, chain_reg(c, CH_STATUS), 32'h0);
+  end
+  check_log(1'b0);
+
   // unmapped reads return zero unlogged, unmapped writes fill the log past its end
   unmapped_addresses(holes);
   foreach (holes[h]) begin
