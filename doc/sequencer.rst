@@ -13,7 +13,11 @@ tracking and monitoring visits.
 Module              Function
 ==================  ==========================================================
 ``ozk_seq``         command intake, start checks, main job sequence, unwind,
-                    REF owner tag, parameters, status and log
+                    status and log
+``ozk_seq_own``     REF owner tag, parameters latched at the job start,
+                    measured alignment and step of the job
+``ozk_seq_score``   capture-and-score steps: own REF capture, baseline and
+                    live capture with their NMSE or tracking pass, NMSE alarm
 ``ozk_seq_ilc``     init pass and the K iterations of an identification
 ``ozk_seq_trial``   trial swap, verification capture, decision, commit or
                     rollback
@@ -22,6 +26,11 @@ Module              Function
 ``ozk_seq_decide``  FP32 comparison ``a * b * m <= c * d``
 ``ozk_seq_timer``   interval timer and choice of the chain to visit
 ==================  ==========================================================
+
+The main sequence starts one leaf at a time with a start pulse and waits for
+its done or fail pulse, which carries an error code and the phase it
+happened in. ``ozk_seq_score`` takes the answers of the capture and the pass
+as ``seq_answer_t`` (busy, done, fail and code) of the package.
 
 Jobs
 ----
@@ -287,10 +296,15 @@ port-to-port wire.
   the coefficient map. This keeps the high-order columns of a signal with
   peaks below about 0.7 of full scale in range without saturating.
 * ``CH_LUT_SAT_COUNT`` receives one count per saturated LUT entry of a build.
-* The gain extremes of the observation unit go to the ILC engine and the
-  alignment updates to the register block, but the sequencer does not start
-  the alignment estimate yet. ``CH_ALIGN_*`` must therefore be written by
-  software, and ``ILC_CTRL.AUTO_STEP`` has no gain extremes to work from.
+* The gain extremes of the observation unit go to the ILC engine, and its
+  alignment updates reach the ``CH_ALIGN_*`` registers through the
+  sequencer.
+* ``o_pass_abort`` drives the ILC engine's ``i_abort``, and the observation
+  unit's ``o_cond_busy`` and the actuators' ``o_drain`` come back to the
+  sequencer, which waits for them in the unwind and at the end of a job.
+* The observation unit's ``i_cap_use_strobe`` comes from the sequencer, which
+  raises it for the reference capture of a job commanded with
+  ``JOB_CMD.SLOT_START``.
 
 Ports
 -----
@@ -343,6 +357,7 @@ i_steer_ready        in   logic                     receiver settled
 o_cap_start          out  logic                     capture start, one clock
 o_cap_abort          out  logic                     capture abort
 o_cap_mode           out  cap_mode_e                capture mode
+o_cap_use_strobe     out  logic                     reference capture starts at a slot strobe
 o_cap_log2_n         out  [3:0]                     log2 N
 o_cap_log2_l         out  [2:0]                     log2 L, zero for reference and live captures
 i_cap_busy           in   logic                     capture in progress
@@ -440,13 +455,21 @@ ABORT raised while the estimate runs must end the job only after the
 estimate is idle. Every step checks the result codes, the interrupts, the
 log, the bank states and owners, and the return to traffic.
 
+After the first IDENTIFY and after TRACK the test checks that the
+correlator read r from the PLAY buffer that holds u*: PLAY0 for an even K
+(u1 sits in PLAY0 and each update pass writes the other buffer) and for
+TRACK. A REF_CAPTURE with ``JOB_CMD.SLOT_START``, written 16 clocks after a
+slot strobe, must hold the traffic of the next slot from its first sample.
+
 The sequence ends with an ABORT in every phase that IDENTIFY (with the
 estimate and its own yd) and TRACK show, sent 3 clocks after the phase
 first appears in ``JOB_STATUS``. TRACK runs with the slot strobes of the
 traffic stopped and ``STROBE_TIMEOUT`` at 6,000, so its trial and every flip
 back wait for the timeout. Each ABORT is timed from the write to the rising
 ``o_irq`` and checked against the bound of the interface specification,
-computed by the testbench from N, ``LAGS`` and ``STROBE_TIMEOUT``.
+computed by the testbench from N, ``LAGS`` and ``STROBE_TIMEOUT``. Every
+phase of either job except FIT, SOLVE and LUT of IDENTIFY, which can hide
+under the baseline, must be seen and aborted.
 
 ``make test-seq_small`` checks that the Small-cell build refuses IDENTIFY and
 still runs REF_CAPTURE and MONITOR.
@@ -457,7 +480,7 @@ Run                                        Result                  Clocks
 IDENTIFY with estimate, N = 1,024, K = 2   committed               28,147
 estimated delay and step                   66.0012, 8,272
 NMSE of bypass and candidate               -37.9 dB, -64.8 dB
-MONITOR through the committed set          -65.1 dB                1,188
+MONITOR through the committed set          -65.1 dB                1,189
 TRACK                                      committed, -65.5 dB     30,488
 VERIFY of the reloaded IDENTIFY set        committed, -64.9 dB     3,484
 IDENTIFY with ALIGN_FIXED, KNOWN clear     ERR_NO_ALIGNMENT
@@ -482,7 +505,7 @@ IDENTIFY        INIT                       572       768
 IDENTIFY        CAPTURE                    88        256
 IDENTIFY        ALIGN                      6,891     14,768
 IDENTIFY        UPDATE                     615       768
-IDENTIFY        FIT                        50        35,256
+IDENTIFY        FIT                        49        35,256
 IDENTIFY        SOLVE                      13,426    35,256
 IDENTIFY        LUT                        1,087     35,256
 IDENTIFY        BASELINE                   91        35,256
@@ -490,9 +513,9 @@ IDENTIFY        TRIAL                      53        256
 IDENTIFY        VERIFY                     55        768
 IDENTIFY        DECIDE                     62        256
 IDENTIFY        RESTORE                    1         768
-TRACK           CAPTURE                    15        256
+TRACK           CAPTURE                    14        256
 TRACK           UPDATE                     572       768
-TRACK           FIT                        49        35,256
+TRACK           FIT                        48        35,256
 TRACK           SOLVE                      13,563    35,256
 TRACK           LUT                        1,087     35,256
 TRACK           TRIAL                      6,042     6,256

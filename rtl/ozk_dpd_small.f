@@ -14,6 +14,7 @@ rtl/ozk_bank_mgr.sv
 rtl/ozk_err_log.sv
 rtl/ozk_regs_chain.sv
 rtl/ozk_regs_window.sv
+rtl/ozk_regs_global.sv
 rtl/ozk_regs.sv
 rtl/ozk_capture_mem.sv
 rtl/ozk_word_pack.sv
@@ -55,6 +56,8 @@ rtl/ozk_fp_to_fixed.sv
 rtl/ozk_seq_timer.sv
 rtl/ozk_seq_ilc.sv
 rtl/ozk_seq_trial.sv
+rtl/ozk_seq_score.sv
+rtl/ozk_seq_own.sv
 rtl/ozk_seq_decide.sv
 rtl/ozk_seq.sv
 rtl/ozk_dpd.sv

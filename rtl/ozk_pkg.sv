@@ -543,4 +543,19 @@ package ozk_pkg;
 
   localparam logic [31:0] ID_VALUE = 32'h4F5A_4450;
 
+  // capture-and-score steps of a job
+  typedef enum logic [1:0] {
+    STEP_REF      = 2'd0,
+    STEP_BASELINE = 2'd1,
+    STEP_LIVE     = 2'd2
+  } seq_step_e;
+
+  // answer of a capture or a pass to the sequencer step that started it
+  typedef struct packed {
+    logic busy;
+    logic done;
+    logic fail;
+    err_e err;
+  } seq_answer_t;
+
 endpackage

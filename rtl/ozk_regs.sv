@@ -90,120 +90,6 @@ module ozk_regs
   localparam build_e BUILD = BRANCHES == SMALL_BRANCHES ? BUILD_SMALL : BUILD_MACRO;
   localparam logic [31:0] BUILD_WORD = {8'd0, 8'(ORX_WIDTH), 8'(BRANCHES), 4'(CHAINS), 4'(BUILD)};
 
-  // plain read-write registers
-  localparam int RW_COUNT = 24;
-  localparam int RW_IRQ_ENABLE = 0;
-  localparam int RW_ILC_CTRL = 1;
-  localparam int RW_ILC_STEP = 2;
-  localparam int RW_ILC_RHO = 3;
-  localparam int RW_ILC_INIT_GAIN = 4;
-  localparam int RW_ILC_AMP_THRESHOLD = 5;
-  localparam int RW_ILC_PA_MAX = 6;
-  localparam int RW_CAP_CTRL = 7;
-  localparam int RW_CAP_SETTLE = 8;
-  localparam int RW_CAP_WATCHDOG = 9;
-  localparam int RW_CAP_REJECT_LIMIT = 10;
-  localparam int RW_CAP_BLANK_THRESHOLD = 11;
-  localparam int RW_CAP_SLIP_COHERENCE = 12;
-  localparam int RW_CAP_WINDOW_PAGE = 13;
-  localparam int RW_SOLVER_LOADING = 14;
-  localparam int RW_SOLVER_COND_LIMIT = 15;
-  localparam int RW_SOLVER_NORM_LIMIT = 16;
-  localparam int RW_TRACK_MU = 17;
-  localparam int RW_MARGIN = 18;
-  localparam int RW_STROBE_TIMEOUT = 19;
-  localparam int RW_TIMER_INTERVAL = 20;
-  localparam int RW_AUTO_CTRL = 21;
-  localparam int RW_NMSE_ALARM = 22;
-  localparam int RW_CAP_SEARCH_WINDOW = 23;
-
-  localparam int ILC_CTRL_ALIGN_FIXED = 6;
-  localparam int SEARCH_START_LSB = 0;
-  localparam int SEARCH_LAGS_LSB = 16;
-
-  localparam logic [31:0] AUTO_CHAINS_MASK = ((1 << CHAINS) - 1) << 8;
-
-  localparam logic [15:0] RW_OFFSET[RW_COUNT] = '{
-      REG_IRQ_ENABLE,
-      REG_ILC_CTRL,
-      REG_ILC_STEP,
-      REG_ILC_RHO,
-      REG_ILC_INIT_GAIN,
-      REG_ILC_AMP_THRESHOLD,
-      REG_ILC_PA_MAX,
-      REG_CAP_CTRL,
-      REG_CAP_SETTLE,
-      REG_CAP_WATCHDOG,
-      REG_CAP_REJECT_LIMIT,
-      REG_CAP_BLANK_THRESHOLD,
-      REG_CAP_SLIP_COHERENCE,
-      REG_CAP_WINDOW_PAGE,
-      REG_SOLVER_LOADING,
-      REG_SOLVER_COND_LIMIT,
-      REG_SOLVER_NORM_LIMIT,
-      REG_TRACK_MU,
-      REG_MARGIN,
-      REG_STROBE_TIMEOUT,
-      REG_TIMER_INTERVAL,
-      REG_AUTO_CTRL,
-      REG_NMSE_ALARM,
-      REG_CAP_SEARCH_WINDOW
-  };
-
-  localparam logic [31:0] RW_MASK[RW_COUNT] = '{
-      32'h0000_000F,
-      32'h0000_F77F,
-      32'h0000_FFFF,
-      32'h0000_FFFF,
-      32'h0000_FFFF,
-      32'h0000_FFFF,
-      32'h0000_FFFF,
-      32'h0000_0003,
-      32'h0000_FFFF,
-      32'hFFFF_FFFF,
-      32'h0000_00FF,
-      32'hFFFF_FFFF,
-      32'h0000_FFFF,
-      32'h0000_0107,
-      32'hFFFF_FFFF,
-      32'hFFFF_FFFF,
-      32'hFFFF_FFFF,
-      32'hFFFF_FFFF,
-      32'h0000_FFFF,
-      32'hFFFF_FFFF,
-      32'hFFFF_FFFF,
-      32'h0000_0003 | AUTO_CHAINS_MASK,
-      32'hFFFF_FFFF,
-      32'h01FF_03FF
-  };
-
-  localparam logic [31:0] RW_RESET[RW_COUNT] = '{
-      32'h0000_0000,
-      32'h0000_D408,
-      32'h0000_2000,
-      32'h0000_1000,
-      32'h0000_2000,
-      32'h0000_0400,
-      32'h0000_7FFF,
-      32'h0000_0000,
-      32'h0000_0100,
-      32'h0010_0000,
-      32'h0000_0010,
-      32'h0000_1000,
-      32'h0000_4000,
-      32'h0000_0000,
-      32'h3586_37BD,
-      32'h4974_2400,
-      32'h4280_0000,
-      32'h3F00_0000,
-      32'h0000_1425,
-      32'h0009_6000,
-      32'h00EA_6000,
-      AUTO_CHAINS_MASK,
-      32'h3C23_D70A,
-      32'h0080_0001
-  };
-
   localparam int JOB_FIELD_CHAIN = 4;
   localparam int JOB_FIELD_USE_REF = 8;
   localparam int JOB_FIELD_SLOT_START = 9;
@@ -211,7 +97,6 @@ module ozk_regs
   localparam int LOG_FIELD_PHASE = 12;
   localparam int LOG_FIELD_VALID = 31;
   localparam int LOG_STATUS_OVERFLOW = 8;
-  localparam int PAGE_FIELD_PAGE = 8;
 
   function automatic logic [31:0] strobe_mask(logic [3:0] strb);
     return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
@@ -263,15 +148,9 @@ module ozk_regs
   logic is_job_clocks;
   logic is_log_status;
   logic is_log_data;
-  logic [RW_COUNT-1:0] rw_hit;
+  logic rw_hit;
   logic global_mapped;
   logic global_read_only;
-
-  always_comb begin
-    for (int r = 0; r < RW_COUNT; r++) begin
-      rw_hit[r] = in_global && word_addr == RW_OFFSET[r];
-    end
-  end
 
   assign is_id = in_global && word_addr == REG_ID;
   assign is_build = in_global && word_addr == REG_BUILD;
@@ -282,7 +161,7 @@ module ozk_regs
   assign is_log_status = in_global && word_addr == REG_LOG_STATUS;
   assign is_log_data = in_global && word_addr == REG_LOG_DATA;
   assign global_mapped = is_id || is_build || is_irq_status || is_job_cmd || is_job_status ||
-      is_job_clocks || is_log_status || is_log_data || |rw_hit;
+      is_job_clocks || is_log_status || is_log_data || rw_hit;
   assign global_read_only = is_id || is_build || is_job_status || is_job_clocks || is_log_data;
 
   // chain register sets
@@ -358,7 +237,6 @@ module ozk_regs
   end
 
   // global registers
-  logic [RW_COUNT-1:0][31:0] rw_r;
   logic [IRQ_BITS-1:0] irq_status_r;
   job_cmd_t job_cmd_r;
   log_entry_t log_head;
@@ -366,39 +244,46 @@ module ozk_regs
   logic log_overflow;
   logic log_dropped;
 
-  logic [31:0] rw_new;
   logic [31:0] cmd_word;
   job_e cmd_job;
   logic cmd_job_ok;
   logic rw_value_ok;
+  logic [31:0] rw_rdata;
+  logic [IRQ_BITS-1:0] irq_enable;
+  logic [CHAIN_W-1:0] orx_select;
+  cap_mem_e page_mem;
+  logic page_bit;
 
-  always_comb begin
-    rw_new = '0;
-    for (int r = 0; r < RW_COUNT; r++) begin
-      if (rw_hit[r]) begin
-        rw_new = ((rw_r[r] & ~strobe_mask(i_pstrb)) | (i_pwdata & strobe_mask(i_pstrb))) &
-            RW_MASK[r];
-      end
-    end
-  end
-
-  always_comb begin
-    rw_value_ok = 1'b1;
-    if (rw_hit[RW_ILC_CTRL]) begin
-      rw_value_ok = rw_new[3:0] != 4'd0 && int'(rw_new[10:8]) <= MAX_LOG2_L &&
-          int'(rw_new[15:12]) >= MIN_LOG2_N && int'(rw_new[15:12]) <= MAX_LOG2_N;
-    end
-    if (rw_hit[RW_CAP_CTRL]) begin
-      rw_value_ok = int'(rw_new[1:0]) < CHAINS;
-    end
-    if (rw_hit[RW_CAP_WINDOW_PAGE]) begin
-      rw_value_ok = rw_new[2:0] <= 3'(CAP_MEM_OBS1);
-    end
-    if (rw_hit[RW_CAP_SEARCH_WINDOW]) begin
-      rw_value_ok = rw_new[SEARCH_LAGS_LSB+:SEARCH_LAGS_W] != '0 &&
-          int'(rw_new[SEARCH_LAGS_LSB+:SEARCH_LAGS_W]) <= SEARCH_MAX_LAGS;
-    end
-  end
+  ozk_regs_global #(
+      .CHAINS(CHAINS)
+  ) u_global (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_global        (in_global),
+      .i_word_addr     (word_addr),
+      .i_wdata         (i_pwdata),
+      .i_strb          (i_pstrb),
+      .i_write         (commit),
+      .o_hit           (rw_hit),
+      .o_value_ok      (rw_value_ok),
+      .o_rdata         (rw_rdata),
+      .o_ilc_cfg       (o_ilc_cfg),
+      .o_cap_cfg       (o_cap_cfg),
+      .o_solver_cfg    (o_solver_cfg),
+      .o_margin        (o_margin),
+      .o_strobe_timeout(o_strobe_timeout),
+      .o_timer_interval(o_timer_interval),
+      .o_auto_track    (o_auto_track),
+      .o_auto_monitor  (o_auto_monitor),
+      .o_auto_chains   (o_auto_chains),
+      .o_nmse_alarm    (o_nmse_alarm),
+      .o_align_fixed   (o_align_fixed),
+      .o_search_window (o_search_window),
+      .o_orx_select    (orx_select),
+      .o_irq_enable    (irq_enable),
+      .o_page_mem      (page_mem),
+      .o_page_bit      (page_bit)
+  );
 
   assign cmd_word = i_pwdata & strobe_mask(i_pstrb);
   assign cmd_job  = job_e'(cmd_word[2:0]);
@@ -419,13 +304,9 @@ module ozk_regs
   err_e window_store_err;
   logic window_shadow;
   logic window_empty;
-  cap_mem_e page_mem;
-  logic page_bit;
 
-  assign theta_bank = i_paddr[8];
+  assign theta_bank   = i_paddr[8];
   assign window_chain = in_theta ? theta_chain : lut_chain;
-  assign page_mem = cap_mem_e'(rw_r[RW_CAP_WINDOW_PAGE][2:0]);
-  assign page_bit = rw_r[RW_CAP_WINDOW_PAGE][PAGE_FIELD_PAGE];
 
   always_comb begin
     window_store_err = ERR_REFUSED_WRITE;
@@ -448,7 +329,7 @@ module ozk_regs
       mapped = global_mapped;
       if (global_read_only) begin
         write_err = ERR_REFUSED_WRITE;
-      end else if (|rw_hit && !rw_value_ok) begin
+      end else if (rw_hit && !rw_value_ok) begin
         write_err = ERR_REFUSED_WRITE;
       end else if (is_job_cmd && !cmd_job_ok) begin
         write_err = ERR_REFUSED_WRITE;
@@ -538,9 +419,7 @@ module ozk_regs
   always_comb begin
     reg_rdata = '0;
     if (in_global) begin
-      for (int r = 0; r < RW_COUNT; r++) begin
-        if (rw_hit[r]) reg_rdata = rw_r[r];
-      end
+      if (rw_hit) reg_rdata = rw_rdata;
       if (is_id) reg_rdata = ID_VALUE;
       if (is_build) reg_rdata = BUILD_WORD;
       if (is_irq_status) reg_rdata = 32'(irq_status_r);
@@ -654,15 +533,9 @@ module ozk_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int r = 0; r < RW_COUNT; r++) begin
-        rw_r[r] <= RW_RESET[r];
-      end
       irq_status_r <= '0;
       job_cmd_r <= '0;
     end else begin
-      for (int r = 0; r < RW_COUNT; r++) begin
-        if (commit && rw_hit[r]) rw_r[r] <= rw_new;
-      end
       irq_status_r <= (irq_status_r & ~irq_clear) | irq_events;
       job_cmd_r.valid <= commit && is_job_cmd;
       job_cmd_r.job <= cmd_job;
@@ -672,7 +545,7 @@ module ozk_regs
     end
   end
 
-  assign o_irq = |(irq_status_r & rw_r[RW_IRQ_ENABLE][IRQ_BITS-1:0]);
+  assign o_irq = |(irq_status_r & irq_enable);
   assign o_job_cmd = job_cmd_r;
 
   // error log
@@ -704,42 +577,7 @@ module ozk_regs
       .o_dropped       (log_dropped)
   );
 
-  // configuration outputs
-  always_comb begin
-    o_ilc_cfg.iterations = rw_r[RW_ILC_CTRL][3:0];
-    o_ilc_cfg.gain_law = rw_r[RW_ILC_CTRL][4];
-    o_ilc_cfg.auto_step = rw_r[RW_ILC_CTRL][5];
-    o_ilc_cfg.log2_l = rw_r[RW_ILC_CTRL][10:8];
-    o_ilc_cfg.log2_n = rw_r[RW_ILC_CTRL][15:12];
-    o_ilc_cfg.beta = rw_r[RW_ILC_STEP][STEP_W-1:0];
-    o_ilc_cfg.rho = rw_r[RW_ILC_RHO][STEP_W-1:0];
-    o_ilc_cfg.init_gain = rw_r[RW_ILC_INIT_GAIN][STEP_W-1:0];
-    o_ilc_cfg.amp_threshold = rw_r[RW_ILC_AMP_THRESHOLD][MAG_W-1:0];
-    o_ilc_cfg.pa_max = rw_r[RW_ILC_PA_MAX][MAG_W-1:0];
-
-    o_cap_cfg.settle = rw_r[RW_CAP_SETTLE][15:0];
-    o_cap_cfg.watchdog = rw_r[RW_CAP_WATCHDOG];
-    o_cap_cfg.reject_limit = rw_r[RW_CAP_REJECT_LIMIT][7:0];
-    o_cap_cfg.blank_threshold = rw_r[RW_CAP_BLANK_THRESHOLD];
-    o_cap_cfg.slip_coherence = rw_r[RW_CAP_SLIP_COHERENCE][15:0];
-
-    o_solver_cfg.loading = rw_r[RW_SOLVER_LOADING];
-    o_solver_cfg.cond_limit = rw_r[RW_SOLVER_COND_LIMIT];
-    o_solver_cfg.norm_limit = rw_r[RW_SOLVER_NORM_LIMIT];
-    o_solver_cfg.mu = rw_r[RW_TRACK_MU];
-  end
-
-  assign o_margin = rw_r[RW_MARGIN][15:0];
-  assign o_strobe_timeout = rw_r[RW_STROBE_TIMEOUT];
-  assign o_timer_interval = rw_r[RW_TIMER_INTERVAL];
-  assign o_auto_track = rw_r[RW_AUTO_CTRL][0];
-  assign o_auto_monitor = rw_r[RW_AUTO_CTRL][1];
-  assign o_auto_chains = rw_r[RW_AUTO_CTRL][8+:CHAINS];
-  assign o_nmse_alarm = rw_r[RW_NMSE_ALARM];
-  assign o_align_fixed = rw_r[RW_ILC_CTRL][ILC_CTRL_ALIGN_FIXED];
-  assign o_search_window.start = rw_r[RW_CAP_SEARCH_WINDOW][SEARCH_START_LSB+:ALIGN_DELAY_W];
-  assign o_search_window.lags = rw_r[RW_CAP_SEARCH_WINDOW][SEARCH_LAGS_LSB+:SEARCH_LAGS_W];
-  assign o_orx_sel = i_orx_steer.valid ? i_orx_steer.chain : rw_r[RW_CAP_CTRL][CHAIN_W-1:0];
+  assign o_orx_sel = i_orx_steer.valid ? i_orx_steer.chain : orx_select;
 
 `ifndef SYNTHESIS
   a_address_stable :

@@ -118,36 +118,23 @@ module ozk_seq
   localparam int UNWIND_BOUND = 65536;
 
   typedef enum logic [4:0] {
-    ST_IDLE          = 5'd0,
-    ST_START         = 5'd1,
-    ST_CLAIM         = 5'd2,
-    ST_CLAIM_WAIT    = 5'd3,
-    ST_REF           = 5'd4,
-    ST_REF_WAIT      = 5'd5,
-    ST_ILC           = 5'd6,
-    ST_BASE_PLAY     = 5'd7,
-    ST_BASE_SETTLE   = 5'd8,
-    ST_BASE_CAP      = 5'd9,
-    ST_BASE_CAP_WAIT = 5'd10,
-    ST_BASE_NMSE     = 5'd11,
-    ST_BASE_WAIT     = 5'd12,
-    ST_LIVE_CAP      = 5'd13,
-    ST_LIVE_CAP_WAIT = 5'd14,
-    ST_LIVE_PASS     = 5'd15,
-    ST_LIVE_WAIT     = 5'd16,
-    ST_ALARM         = 5'd17,
-    ST_ALARM_WAIT    = 5'd18,
-    ST_FIT_WAIT      = 5'd19,
-    ST_BUILT         = 5'd20,
-    ST_BUILT_WAIT    = 5'd21,
-    ST_TRIAL         = 5'd22,
-    ST_UNWIND        = 5'd23,
-    ST_ABORT_OP      = 5'd24,
-    ST_ABORT_WAIT    = 5'd25,
-    ST_RESTORE       = 5'd26,
-    ST_RELEASE       = 5'd27,
-    ST_RELEASE_WAIT  = 5'd28,
-    ST_END           = 5'd29
+    ST_IDLE         = 5'd0,
+    ST_START        = 5'd1,
+    ST_CLAIM        = 5'd2,
+    ST_CLAIM_WAIT   = 5'd3,
+    ST_SCORE        = 5'd4,
+    ST_ILC          = 5'd5,
+    ST_FIT_WAIT     = 5'd6,
+    ST_BUILT        = 5'd7,
+    ST_BUILT_WAIT   = 5'd8,
+    ST_TRIAL        = 5'd9,
+    ST_UNWIND       = 5'd10,
+    ST_ABORT_OP     = 5'd11,
+    ST_ABORT_WAIT   = 5'd12,
+    ST_RESTORE      = 5'd13,
+    ST_RELEASE      = 5'd14,
+    ST_RELEASE_WAIT = 5'd15,
+    ST_END          = 5'd16
   } state_e;
 
   state_e state_r, state_nxt;
@@ -163,18 +150,16 @@ module ozk_seq
   logic [31:0] clocks_r;
   logic bypass_r, bypass_nxt;
   logic playing_r, playing_nxt;
-  logic play_fresh_r;
   logic replay_r, replay_nxt;
   logic pass_abort_r;
   logic [31:0] unwind_clocks_r;
 
-  ilc_cfg_t ilc_cfg_r;
-  cap_cfg_t cap_cfg_r;
-  solver_cfg_t solver_cfg_r;
-  align_t align_r;
+  logic [3:0] job_iterations;
+  logic [2:0] job_log2_l;
+  logic [3:0] job_log2_n;
+  logic [31:0] job_watchdog;
+  logic job_known;
   logic estimate_r;
-  logic align_taken;
-  logic step_taken;
   fp32_t alarm_r;
   fp32_t margin_fp_r;
 
@@ -192,15 +177,6 @@ module ozk_seq
   logic done_nxt, error_nxt;
   logic alarm_nxt;
 
-  // REF owner tag
-  logic ref_valid_r;
-  logic ref_any_r;
-  logic ref_pending_r;
-  logic [CHAIN_W-1:0] ref_chain_r;
-  logic ref_ok;
-
-  assign ref_ok = ref_valid_r && (ref_any_r || ref_chain_r == chain_r);
-
   // selected chain views
   /* verilator lint_off UNUSEDSIGNAL */
   // the sequencer looks at a few fields of the bank status only
@@ -208,20 +184,17 @@ module ozk_seq
   /* verilator lint_on UNUSEDSIGNAL */
   sel_e act_sel;
   logic act_drain;
-  align_t chain_align;
 
   always_comb begin
     status = i_bank_status[0];
     act_sel = i_act_sel[0];
     act_drain = i_act_drain[0];
-    chain_align = i_align[0];
     for (int c = 0; c < CHAINS; c++) begin
       if (chain_r == CHAIN_W'(c)) begin
         status = i_bank_status[c];
         act_sel = i_act_sel[c];
         act_drain = i_act_drain[c];
       end
-      if (chain_nxt == CHAIN_W'(c)) chain_align = i_align[c];
     end
   end
 
@@ -233,6 +206,10 @@ module ozk_seq
   assign live_restored = status.trial == TRIAL_IDLE && !status.change_armed &&
       act_sel == status.live;
   assign bypass_reached = act_sel == SEL_BYPASS && !status.change_armed;
+
+  // REF owner tag and parameters of the job
+  logic ref_ok;
+  logic ref_pending;
 
   // automatic visits
   logic [CHAINS-1:0] known;
@@ -256,7 +233,7 @@ module ozk_seq
       .i_chains      (i_auto_chains),
       .i_known       (known),
       .i_bank_status (i_bank_status),
-      .i_ref_pending (ref_pending_r),
+      .i_ref_pending (ref_pending),
       .o_visit       (visit),
       .o_visit_chain (visit_chain),
       .o_visit_job   (visit_job)
@@ -326,7 +303,7 @@ module ozk_seq
       .i_rst_n         (i_rst_n),
       .i_start         (ilc_start),
       .i_stop          (ilc_stop),
-      .i_iterations    (ilc_cfg_r.iterations),
+      .i_iterations    (job_iterations),
       .i_estimate      (estimate_r),
       .o_busy          (ilc_busy),
       .o_done          (ilc_done),
@@ -412,18 +389,113 @@ module ozk_seq
       .i_decide_pass (decide_pass)
   );
 
+  // capture-and-score steps
+  logic score_start;
+  seq_step_e score_step;
+  seq_step_e step_r;
+  logic score_stop;
+  logic score_busy;
+  logic score_done;
+  logic score_fail;
+  err_e score_err;
+  phase_e score_phase;
+  logic score_ref_done;
+  logic score_play_start;
+  logic score_cap_start;
+  cap_mode_e score_cap_mode;
+  logic score_pass_start;
+  ilc_pass_e score_pass_kind;
+  logic score_take;
+  logic score_decide_start;
+  logic score_alarm;
+  seq_answer_t cap_answer;
+  seq_answer_t pass_answer;
+
+  assign cap_answer  = '{busy: i_cap_busy, done: i_cap_done, fail: i_cap_fail, err: i_cap_err};
+  assign pass_answer = '{busy: i_pass_busy, done: i_pass_done, fail: i_pass_fail, err: i_pass_err};
+
+  ozk_seq_score u_score (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (score_start),
+      .i_step         (score_step),
+      .i_stop         (score_stop),
+      .i_job          (job_r),
+      .o_busy         (score_busy),
+      .o_done         (score_done),
+      .o_fail         (score_fail),
+      .o_err          (score_err),
+      .o_phase        (score_phase),
+      .o_ref_done     (score_ref_done),
+      .i_live_restored(live_restored),
+      .i_steer_ready  (i_steer_ready),
+      .o_play_start   (score_play_start),
+      .i_play_new     (i_play_new),
+      .o_cap_start    (score_cap_start),
+      .o_cap_mode     (score_cap_mode),
+      .i_cap          (cap_answer),
+      .o_pass_start   (score_pass_start),
+      .o_pass_kind    (score_pass_kind),
+      .i_pass         (pass_answer),
+      .o_take_norms   (score_take),
+      .o_decide_start (score_decide_start),
+      .i_decide_done  (decide_done),
+      .i_decide_pass  (decide_pass),
+      .o_alarm        (score_alarm)
+  );
+
+  // REF owner tag and parameters of the job
+  ozk_seq_own #(
+      .CHAINS (CHAINS),
+      .HAS_FIT(HAS_FIT)
+  ) u_own (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_idle              (state_r == ST_IDLE),
+      .i_latch             (state_nxt == ST_START && (state_r == ST_IDLE || auto_r)),
+      .i_job_next          (job_nxt),
+      .i_chain_next        (chain_nxt),
+      .i_job               (job_r),
+      .i_chain             (chain_r),
+      .i_in_ilc            (state_r == ST_ILC),
+      .i_end_use_ref       (state_r == ST_END && use_ref_r),
+      .i_ilc_cfg           (i_ilc_cfg),
+      .i_cap_cfg           (i_cap_cfg),
+      .i_solver_cfg        (i_solver_cfg),
+      .i_align             (i_align),
+      .i_nmse_alarm        (i_nmse_alarm),
+      .i_align_fixed       (i_align_fixed),
+      .o_ilc_cfg           (o_ilc_cfg),
+      .o_cap_cfg           (o_cap_cfg),
+      .o_solver_cfg        (o_solver_cfg),
+      .o_align             (o_align),
+      .o_job_iterations    (job_iterations),
+      .o_job_log2_l        (job_log2_l),
+      .o_job_log2_n        (job_log2_n),
+      .o_job_watchdog      (job_watchdog),
+      .o_job_known         (job_known),
+      .o_job_alarm         (alarm_r),
+      .o_estimate          (estimate_r),
+      .i_align_update      (i_align_update),
+      .i_auto_step         (i_auto_step),
+      .i_auto_step_valid   (i_auto_step_valid),
+      .o_align_update      (o_align_update),
+      .i_ref_capture_start (o_cap_start && o_cap_mode == CAP_MODE_REFERENCE),
+      .i_live_capture_start(o_cap_start && o_cap_mode == CAP_MODE_LIVE),
+      .i_ref_done          (score_ref_done),
+      .i_ref_written       (i_ref_written),
+      .o_ref_ok            (ref_ok),
+      .o_ref_pending       (ref_pending),
+      .o_ref_locked        (o_ref_locked)
+  );
+
   // job sequence
   logic cmd_new;
   logic cmd_abort;
   logic safe_point;
   logic observes;
   logic live_job;
-  logic main_cap_start;
-  cap_mode_e main_cap_mode;
-  logic main_pass_start;
-  ilc_pass_e main_pass_kind;
   bank_op_e main_op;
-  logic main_decide_start;
 
   assign cmd_new   = i_job_cmd.valid && i_job_cmd.job != JOB_ABORT;
   assign cmd_abort = i_job_cmd.valid && i_job_cmd.job == JOB_ABORT;
@@ -442,13 +514,7 @@ module ozk_seq
   function automatic phase_e state_phase(state_e state, job_e job);
     case (state)
       ST_CLAIM, ST_CLAIM_WAIT: return job == JOB_TRACK ? PHASE_CAPTURE : PHASE_REF;
-      ST_REF, ST_REF_WAIT: return PHASE_REF;
-      ST_LIVE_CAP, ST_LIVE_CAP_WAIT: return PHASE_CAPTURE;
-      ST_LIVE_PASS, ST_LIVE_WAIT: return job == JOB_TRACK ? PHASE_UPDATE : PHASE_VERIFY;
-      ST_BASE_PLAY, ST_BASE_SETTLE, ST_BASE_CAP, ST_BASE_CAP_WAIT, ST_BASE_NMSE, ST_BASE_WAIT:
-      return PHASE_BASELINE;
       ST_BUILT, ST_BUILT_WAIT: return PHASE_LUT;
-      ST_ALARM, ST_ALARM_WAIT: return PHASE_DECIDE;
       ST_UNWIND, ST_ABORT_OP, ST_ABORT_WAIT, ST_RESTORE, ST_RELEASE, ST_RELEASE_WAIT, ST_END:
       return PHASE_RESTORE;
       default: return PHASE_IDLE;
@@ -462,6 +528,7 @@ module ozk_seq
       ST_ILC: phase = ilc_phase;
       ST_FIT_WAIT: phase = i_fit_phase;
       ST_TRIAL: phase = trial_phase;
+      ST_SCORE: phase = score_phase;
       default: phase = state_phase(state_r, job_r);
     endcase
   end
@@ -486,22 +553,20 @@ module ozk_seq
     done_nxt = 1'b0;
     error_nxt = 1'b0;
     alarm_nxt = 1'b0;
-    take_live = 1'b0;
+    take_live = score_take;
+    score_start = 1'b0;
+    score_step = STEP_REF;
+    score_stop = 1'b0;
     ilc_start = 1'b0;
     ilc_stop = 1'b0;
     trial_start = 1'b0;
     trial_stop = 1'b0;
 
     main_op = BANK_OP_NONE;
-    main_cap_start = 1'b0;
-    main_cap_mode = CAP_MODE_AVERAGED;
-    main_pass_start = 1'b0;
-    main_pass_kind = PASS_NMSE;
-    main_decide_start = 1'b0;
     o_steer_req = 1'b0;
     o_cap_abort = 1'b0;
-    o_play_start = ilc_play_start;
-    o_play_source = CAP_MEM_PLAY0;
+    o_play_start = ilc_play_start || score_play_start;
+    o_play_source = score_play_start ? CAP_MEM_REF : CAP_MEM_PLAY0;
     o_play_stop = 1'b0;
     o_fit_start = 1'b0;
     o_fit_abort = 1'b0;
@@ -548,13 +613,16 @@ module ozk_seq
           state_nxt = ST_IDLE;
         end else begin
           case (job_r)
-            JOB_REF_CAPTURE: state_nxt = ST_REF;
+            JOB_REF_CAPTURE: begin
+              score_start = 1'b1;
+              score_step  = STEP_REF;
+            end
             JOB_IDENTIFY, JOB_VERIFY: begin
               if (job_r == JOB_IDENTIFY && !HAS_FIT) begin
                 failing = 1'b1;
                 fail_code = ERR_REFUSED_WRITE;
                 fail_phase = PHASE_FIT;
-              end else if (!align_r.known && !estimate_r) begin
+              end else if (!job_known && !estimate_r) begin
                 failing = 1'b1;
                 fail_code = ERR_NO_ALIGNMENT;
                 fail_phase = PHASE_ALIGN;
@@ -571,7 +639,7 @@ module ozk_seq
                 failing = 1'b1;
                 fail_code = ERR_REFUSED_WRITE;
                 fail_phase = PHASE_FIT;
-              end else if (!align_r.known) begin
+              end else if (!job_known) begin
                 failing = 1'b1;
                 fail_code = ERR_NO_ALIGNMENT;
                 fail_phase = PHASE_ALIGN;
@@ -584,12 +652,13 @@ module ozk_seq
               end
             end
             JOB_MONITOR: begin
-              if (!align_r.known) begin
+              if (!job_known) begin
                 failing = 1'b1;
                 fail_code = ERR_NO_ALIGNMENT;
                 fail_phase = PHASE_ALIGN;
               end else begin
-                state_nxt = ST_LIVE_CAP;
+                score_start = 1'b1;
+                score_step  = STEP_LIVE;
               end
             end
             default: state_nxt = ST_END;
@@ -609,39 +678,55 @@ module ozk_seq
             failing   = 1'b1;
             fail_code = ERR_OWNED_STORE;
           end else if (job_r == JOB_TRACK) begin
-            state_nxt = ST_LIVE_CAP;
+            score_start = 1'b1;
+            score_step  = STEP_LIVE;
           end else if (!use_ref_r) begin
-            state_nxt = ST_REF;
+            score_start = 1'b1;
+            score_step  = STEP_REF;
           end else if (job_r == JOB_IDENTIFY) begin
             ilc_start = 1'b1;
             state_nxt = ST_ILC;
           end else begin
-            state_nxt = ST_BASE_PLAY;
+            score_start = 1'b1;
+            score_step  = STEP_BASELINE;
           end
         end
       end
 
-      // reference capture from the chain input
-      ST_REF: begin
-        if (!i_cap_busy) begin
-          main_cap_start = 1'b1;
-          main_cap_mode = CAP_MODE_REFERENCE;
-          state_nxt = ST_REF_WAIT;
-        end
-      end
-
-      ST_REF_WAIT: begin
-        if (i_cap_fail) begin
-          failing   = 1'b1;
-          fail_code = i_cap_err;
-        end else if (i_cap_done) begin
-          case (job_r)
-            JOB_IDENTIFY: begin
-              ilc_start = 1'b1;
-              state_nxt = ST_ILC;
+      // reference, baseline or live capture with its NMSE or tracking pass
+      ST_SCORE: begin
+        if (score_fail) begin
+          failing    = 1'b1;
+          fail_code  = score_err;
+          fail_phase = score_phase;
+        end else if (score_done) begin
+          case (step_r)
+            STEP_REF: begin
+              case (job_r)
+                JOB_IDENTIFY: begin
+                  ilc_start = 1'b1;
+                  state_nxt = ST_ILC;
+                end
+                JOB_VERIFY: begin
+                  score_start = 1'b1;
+                  score_step  = STEP_BASELINE;
+                end
+                default: state_nxt = ST_RESTORE;
+              endcase
             end
-            JOB_VERIFY: state_nxt = ST_BASE_PLAY;
-            default: state_nxt = ST_RESTORE;
+            STEP_BASELINE: begin
+              if (job_r == JOB_IDENTIFY) begin
+                state_nxt = ST_FIT_WAIT;
+              end else begin
+                trial_start = 1'b1;
+                state_nxt   = ST_TRIAL;
+              end
+            end
+            default: begin
+              o_fit_start = job_r == JOB_TRACK;
+              alarm_nxt   = score_alarm;
+              state_nxt   = job_r == JOB_TRACK ? ST_FIT_WAIT : ST_RESTORE;
+            end
           endcase
         end
       end
@@ -652,108 +737,8 @@ module ozk_seq
           failing   = 1'b1;
           fail_code = ilc_err;
         end else if (ilc_done) begin
-          state_nxt = ST_BASE_PLAY;
-        end
-      end
-
-      // baseline: yd through the live set, with the fit running beside it
-      ST_BASE_PLAY: begin
-        o_play_start = 1'b1;
-        o_play_source = CAP_MEM_REF;
-        playing_nxt = 1'b1;
-        bypass_nxt = 1'b0;
-        o_fit_start = job_r == JOB_IDENTIFY;
-        state_nxt = ST_BASE_SETTLE;
-      end
-
-      ST_BASE_SETTLE: begin
-        if (live_restored && i_steer_ready && play_fresh_r) state_nxt = ST_BASE_CAP;
-      end
-
-      ST_BASE_CAP: begin
-        if (!i_cap_busy) begin
-          main_cap_start = 1'b1;
-          state_nxt = ST_BASE_CAP_WAIT;
-        end
-      end
-
-      ST_BASE_CAP_WAIT: begin
-        if (i_cap_fail) begin
-          failing   = 1'b1;
-          fail_code = i_cap_err;
-        end else if (i_cap_done) begin
-          state_nxt = ST_BASE_NMSE;
-        end
-      end
-
-      ST_BASE_NMSE: begin
-        if (!i_pass_busy) begin
-          main_pass_start = 1'b1;
-          state_nxt = ST_BASE_WAIT;
-        end
-      end
-
-      ST_BASE_WAIT: begin
-        if (i_pass_fail) begin
-          failing   = 1'b1;
-          fail_code = i_pass_err;
-        end else if (i_pass_done) begin
-          take_live = 1'b1;
-          if (job_r == JOB_IDENTIFY) begin
-            state_nxt = ST_FIT_WAIT;
-          end else begin
-            trial_start = 1'b1;
-            state_nxt   = ST_TRIAL;
-          end
-        end
-      end
-
-      // live capture for tracking and monitoring
-      ST_LIVE_CAP: begin
-        if (!i_cap_busy) begin
-          main_cap_start = 1'b1;
-          main_cap_mode = CAP_MODE_LIVE;
-          state_nxt = ST_LIVE_CAP_WAIT;
-        end
-      end
-
-      ST_LIVE_CAP_WAIT: begin
-        if (i_cap_fail) begin
-          failing   = 1'b1;
-          fail_code = i_cap_err;
-        end else if (i_cap_done) begin
-          state_nxt = ST_LIVE_PASS;
-        end
-      end
-
-      ST_LIVE_PASS: begin
-        if (!i_pass_busy) begin
-          main_pass_start = 1'b1;
-          main_pass_kind = job_r == JOB_TRACK ? PASS_TRACK : PASS_NMSE;
-          state_nxt = ST_LIVE_WAIT;
-        end
-      end
-
-      ST_LIVE_WAIT: begin
-        if (i_pass_fail) begin
-          failing   = 1'b1;
-          fail_code = i_pass_err;
-        end else if (i_pass_done) begin
-          take_live   = 1'b1;
-          o_fit_start = job_r == JOB_TRACK;
-          state_nxt   = job_r == JOB_TRACK ? ST_FIT_WAIT : ST_ALARM;
-        end
-      end
-
-      ST_ALARM: begin
-        main_decide_start = 1'b1;
-        state_nxt = ST_ALARM_WAIT;
-      end
-
-      ST_ALARM_WAIT: begin
-        if (decide_done) begin
-          alarm_nxt = !decide_pass;
-          state_nxt = ST_RESTORE;
+          score_start = 1'b1;
+          score_step  = STEP_BASELINE;
         end
       end
 
@@ -794,10 +779,11 @@ module ozk_seq
       ST_UNWIND: begin
         ilc_stop = 1'b1;
         trial_stop = 1'b1;
+        score_stop = 1'b1;
         o_cap_abort = i_cap_busy;
         o_fit_abort = 1'b1;
-        if (!ilc_busy && !trial_busy && !i_cap_busy && !i_pass_busy && !i_cond_busy &&
-            !i_fit_busy && !decide_busy && !i_align_busy) begin
+        if (!ilc_busy && !trial_busy && !score_busy && !i_cap_busy && !i_pass_busy &&
+            !i_cond_busy && !i_fit_busy && !decide_busy && !i_align_busy) begin
           state_nxt = ST_ABORT_OP;
         end
       end
@@ -875,37 +861,42 @@ module ozk_seq
       ilc_start = 1'b0;
       trial_start = 1'b0;
       main_op = BANK_OP_NONE;
-      main_cap_start = 1'b0;
-      main_pass_start = 1'b0;
-      main_decide_start = 1'b0;
+      score_start = 1'b0;
       o_play_start = 1'b0;
       o_fit_start = 1'b0;
       take_live = 1'b0;
     end
 
-    // the iterations play u(k) with the chain held in bypass
+    // the iterations play u(k) with the chain held in bypass, and the
+    // baseline plays yd through the live set with the fit beside it
     if (o_play_start && ilc_play_start) begin
       bypass_nxt  = 1'b1;
       playing_nxt = 1'b1;
     end
+    if (o_play_start && score_play_start) begin
+      bypass_nxt  = 1'b0;
+      playing_nxt = 1'b1;
+      o_fit_start = job_r == JOB_IDENTIFY;
+    end
+    if (score_start) state_nxt = ST_SCORE;
   end
 
   // requests of the main sequence and of the two leaves, never at once
   always_comb begin
     o_bank_op = main_op == BANK_OP_NONE ? trial_op : main_op;
-    o_cap_start = main_cap_start || ilc_cap_start || trial_cap_start;
-    o_cap_mode = main_cap_start ? main_cap_mode : (live_job ? CAP_MODE_LIVE : CAP_MODE_AVERAGED);
+    o_cap_start = score_cap_start || ilc_cap_start || trial_cap_start;
+    o_cap_mode = score_cap_start ? score_cap_mode : (live_job ? CAP_MODE_LIVE : CAP_MODE_AVERAGED);
     o_cap_use_strobe = slot_start_r && o_cap_mode == CAP_MODE_REFERENCE;
-    o_cap_log2_l = o_cap_mode == CAP_MODE_AVERAGED ? ilc_cfg_r.log2_l : '0;
-    o_pass_start = main_pass_start || ilc_pass_start || trial_pass_start;
-    o_pass_kind = ilc_pass_start ? ilc_pass_kind : (main_pass_start ? main_pass_kind : PASS_NMSE);
+    o_cap_log2_l = o_cap_mode == CAP_MODE_AVERAGED ? job_log2_l : '0;
+    o_pass_start = score_pass_start || ilc_pass_start || trial_pass_start;
+    o_pass_kind = ilc_pass_start ? ilc_pass_kind : (score_pass_start ? score_pass_kind : PASS_NMSE);
     o_pass_src = ilc_pass_start ? ilc_pass_src : CAP_MEM_PLAY0;
     o_pass_dst = ilc_pass_start ? ilc_pass_dst : CAP_MEM_PLAY0;
     o_pass_mode = live_job ? CAP_MODE_LIVE : CAP_MODE_AVERAGED;
-    o_pass_log2_l = live_job ? '0 : ilc_cfg_r.log2_l;
+    o_pass_log2_l = live_job ? '0 : job_log2_l;
     o_fit_mode = job_r == JOB_TRACK ? SOLVE_TRACK : SOLVE_IDENTIFY;
     o_fit_rhs_mem = job_r == JOB_TRACK ? CAP_MEM_PLAY0 : last_buffer;
-    decide_start = main_decide_start || trial_decide_start;
+    decide_start = score_decide_start || trial_decide_start;
   end
 
   always_ff @(posedge i_clk) begin
@@ -923,7 +914,7 @@ module ozk_seq
       playing_r <= 1'b0;
       replay_r <= 1'b0;
       pass_abort_r <= 1'b0;
-      play_fresh_r <= 1'b0;
+      step_r <= STEP_REF;
       unwind_clocks_r <= '0;
       fit_done_r <= 1'b0;
       fit_fail_r <= 1'b0;
@@ -946,6 +937,7 @@ module ozk_seq
       bypass_r <= bypass_nxt;
       playing_r <= playing_nxt;
       replay_r <= replay_nxt;
+      if (score_start) step_r <= score_step;
       pass_abort_r <= state_nxt == ST_UNWIND && state_r != ST_UNWIND;
       o_log <= log_nxt;
       o_job_done <= done_nxt;
@@ -956,12 +948,6 @@ module ozk_seq
         clocks_r <= 32'd1;
       end else if (state_r != ST_IDLE && clocks_r != '1) begin
         clocks_r <= clocks_r + 1'b1;
-      end
-
-      if (o_play_start) begin
-        play_fresh_r <= 1'b0;
-      end else if (i_play_new) begin
-        play_fresh_r <= 1'b1;
       end
 
       if (state_r == ST_IDLE) begin
@@ -993,24 +979,8 @@ module ozk_seq
     end
   end
 
-  // parameters and norms
+  // decision operands
   always_ff @(posedge i_clk) begin
-    if (state_nxt == ST_START && (state_r == ST_IDLE || auto_r)) begin
-      ilc_cfg_r <= i_ilc_cfg;
-      cap_cfg_r <= i_cap_cfg;
-      solver_cfg_r <= i_solver_cfg;
-      align_r <= chain_align;
-      alarm_r <= i_nmse_alarm;
-    end
-
-    // The first capture of an estimating job runs with the alignment unknown,
-    // so its slip check compares with the committed sum.
-    if (state_nxt == ST_START && (state_r == ST_IDLE || auto_r)) begin
-      if (job_nxt == JOB_IDENTIFY && !i_align_fixed) align_r.known <= 1'b0;
-    end else begin
-      if (align_taken) align_r <= i_align_update.value;
-      if (step_taken) align_r.step <= i_auto_step;
-    end
     if (margin_valid) margin_fp_r <= margin_fp;
     if (take_live) begin
       live_err_r <= i_err_norm;
@@ -1022,92 +992,14 @@ module ozk_seq
     end
   end
 
-  // measured alignment and automatic step
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      estimate_r <= 1'b0;
-    end else if (state_nxt == ST_START && (state_r == ST_IDLE || auto_r)) begin
-      estimate_r <= job_nxt == JOB_IDENTIFY && !i_align_fixed && HAS_FIT;
-    end
-  end
-
-  logic step_pending_r;
-
-  assign align_taken = estimate_r && i_align_update.valid && state_r != ST_IDLE &&
-      i_align_update.chain == chain_r;
-  assign step_taken = estimate_r && state_r == ST_ILC && ilc_cfg_r.auto_step && i_auto_step_valid;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_align_update <= '0;
-      step_pending_r <= 1'b0;
-    end else begin
-      o_align_update <= '0;
-      if (align_taken) begin
-        o_align_update <= i_align_update;
-      end else if (step_pending_r) begin
-        o_align_update.valid <= 1'b1;
-        o_align_update.chain <= chain_r;
-        o_align_update.value <= align_r;
-      end
-      if (state_r == ST_IDLE) begin
-        step_pending_r <= 1'b0;
-      end else if (step_taken) begin
-        step_pending_r <= 1'b1;
-      end else if (!align_taken) begin
-        step_pending_r <= 1'b0;
-      end
-    end
-  end
-
-  // REF owner tag
-  logic ref_capture_start;
-  logic live_capture_start;
-
-  assign ref_capture_start  = o_cap_start && o_cap_mode == CAP_MODE_REFERENCE;
-  assign live_capture_start = o_cap_start && o_cap_mode == CAP_MODE_LIVE;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ref_valid_r <= 1'b0;
-      ref_any_r <= 1'b0;
-      ref_pending_r <= 1'b0;
-      ref_chain_r <= '0;
-    end else begin
-      if (ref_capture_start || live_capture_start) begin
-        ref_valid_r   <= 1'b0;
-        ref_pending_r <= 1'b0;
-      end else if (state_r == ST_REF_WAIT && i_cap_done) begin
-        ref_valid_r <= 1'b1;
-        ref_any_r <= 1'b0;
-        ref_chain_r <= chain_r;
-        ref_pending_r <= job_r == JOB_REF_CAPTURE;
-      end else if (i_ref_written) begin
-        ref_valid_r <= 1'b1;
-        ref_any_r <= 1'b1;
-        ref_pending_r <= 1'b1;
-      end else if (state_r == ST_END && use_ref_r) begin
-        ref_pending_r <= 1'b0;
-      end
-    end
-  end
-
   // outputs
-  // Outside a job the units see the registers themselves, so the steering
-  // never works from parameters that were latched before or never latched.
-  assign o_ilc_cfg = state_r == ST_IDLE ? i_ilc_cfg : ilc_cfg_r;
-  assign o_cap_cfg = state_r == ST_IDLE ? i_cap_cfg : cap_cfg_r;
-  assign o_solver_cfg = state_r == ST_IDLE ? i_solver_cfg : solver_cfg_r;
-  assign o_align = state_r == ST_IDLE ? chain_align : align_r;
-
   // The unwind stops the ILC engine on its first clock, so a running pass and
   // the playback end at once. The read stream of the pass still runs out.
   assign o_pass_abort = pass_abort_r;
 
-  assign o_job_busy = state_r != ST_IDLE;
-  assign o_job_chain = chain_r;
+  assign o_job_busy   = state_r != ST_IDLE;
+  assign o_job_chain  = chain_r;
   assign o_job_bypass = bypass_r;
-  assign o_ref_locked = state_r != ST_IDLE || (ref_pending_r && !ref_any_r);
 
   always_comb begin
     o_src_play = '0;
@@ -1118,7 +1010,7 @@ module ozk_seq
 
   assign o_orx_steer.valid = state_r != ST_IDLE && observes;
   assign o_orx_steer.chain = chain_r;
-  assign o_cap_log2_n = ilc_cfg_r.log2_n;
+  assign o_cap_log2_n = job_log2_n;
   assign o_pass_iteration = iteration;
 
   always_comb begin
@@ -1158,7 +1050,7 @@ module ozk_seq
 
   a_unwind_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      unwind_clocks_r <= UNWIND_BOUND + cap_cfg_r.watchdog + i_strobe_timeout);
+      unwind_clocks_r <= UNWIND_BOUND + job_watchdog + i_strobe_timeout);
 
   a_commit_verified :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1172,9 +1064,9 @@ module ozk_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {main_op != BANK_OP_NONE, trial_op != BANK_OP_NONE}
   ) && $onehot0(
-      {main_cap_start, ilc_cap_start, trial_cap_start}
+      {score_cap_start, ilc_cap_start, trial_cap_start}
   ) && $onehot0(
-      {main_pass_start, ilc_pass_start, trial_pass_start}
+      {score_pass_start, ilc_pass_start, trial_pass_start}
   ));
 
   a_one_bank_op :
@@ -1183,9 +1075,6 @@ module ozk_seq
 
   a_bank_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_op_pending_r |-> i_bank_op_done);
-
-  a_align_update_in_estimate :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_align_update.valid |-> align_taken);
 
   a_playback_to_traffic_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(

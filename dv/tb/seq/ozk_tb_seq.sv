@@ -554,6 +554,9 @@ module ozk_tb_seq
       end
     end
     wait_job(status, clocks);
+    if (!seen) begin
+      $display("seq_smoke: job %0d never showed phase %0d, result %0d", job, phase, status[20:16]);
+    end
     if (seen && phase != PHASE_RESTORE && phase != PHASE_DECIDE &&
         status[20:16] != 5'(ERR_ABORTED)) begin
       $display("seq_smoke: %s ended with code %0d", what, status[20:16]);
@@ -570,40 +573,53 @@ module ozk_tb_seq
 
   // ABORT in every phase of IDENTIFY, then of TRACK with the slot strobes stopped
   task automatic abort_sweep(output string figures);
-    int   clocks_taken;
+    int clocks_taken;
     logic seen;
-    int   aborted;
+    logic [15:0] identify_phases;
+    logic [15:0] track_phases;
+    logic [15:0] seen_phases;
     figures = "";
     write_reg(REG_ILC_CTRL, ilc_ctrl);
     write_reg(REG_CAP_SEARCH_WINDOW, 32'(loop_delay - SEARCH_MARGIN) | (32'(SEARCH_LAGS) << 16));
-    aborted = 0;
+    seen_phases = '0;
     for (int phase = PHASE_REF; phase <= PHASE_RESTORE; phase++) begin
       abort_in_phase(JOB_IDENTIFY, 1'b0, phase_e'(phase), SEARCH_LAGS, 0, clocks_taken, seen);
-      if (seen) begin
-        aborted++;
-        figures = {figures, $sformatf(" I%0d:%0d", phase, clocks_taken)};
-      end
+      seen_phases[phase] = seen;
+      if (seen) figures = {figures, $sformatf(" I%0d:%0d", phase, clocks_taken)};
     end
-    if (aborted < 10) begin
-      $display("seq_smoke: IDENTIFY showed only %0d phases to abort", aborted);
+
+    // solve and LUT build may hide under the baseline, every other phase must show
+    identify_phases = '0;
+    foreach (identify_phases[phase]) begin
+      identify_phases[phase] = phase inside {PHASE_REF, PHASE_SETTLE, PHASE_INIT, PHASE_CAPTURE,
+          PHASE_ALIGN, PHASE_UPDATE, PHASE_BASELINE, PHASE_TRIAL, PHASE_VERIFY, PHASE_DECIDE,
+          PHASE_RESTORE};
+    end
+    if ((seen_phases & identify_phases) != identify_phases) begin
+      $display("seq_smoke: IDENTIFY showed phases 0x%04h to abort, expected 0x%04h", seen_phases,
+               identify_phases);
       failures++;
     end
 
     program_alignment(1'b1);
     write_reg(REG_STROBE_TIMEOUT, 32'(STROBE_TIMEOUT_SWEEP));
     slots_on = 1'b0;
-    aborted  = 0;
-    for (int phase = PHASE_CAPTURE; phase <= PHASE_RESTORE; phase++) begin
+    seen_phases = '0;
+    for (int phase = PHASE_REF; phase <= PHASE_RESTORE; phase++) begin
       abort_in_phase(JOB_TRACK, 1'b0, phase_e'(phase), SEARCH_LAGS, STROBE_TIMEOUT_SWEEP,
                      clocks_taken, seen);
-      if (seen) begin
-        aborted++;
-        figures = {figures, $sformatf(" T%0d:%0d", phase, clocks_taken)};
-      end
+      seen_phases[phase] = seen;
+      if (seen) figures = {figures, $sformatf(" T%0d:%0d", phase, clocks_taken)};
     end
     slots_on = 1'b1;
-    if (aborted < 6) begin
-      $display("seq_smoke: TRACK showed only %0d phases to abort", aborted);
+    track_phases = '0;
+    foreach (track_phases[phase]) begin
+      track_phases[phase] = phase inside {PHASE_CAPTURE, PHASE_UPDATE, PHASE_FIT, PHASE_SOLVE,
+          PHASE_LUT, PHASE_TRIAL, PHASE_VERIFY, PHASE_DECIDE, PHASE_RESTORE};
+    end
+    if (seen_phases != track_phases) begin
+      $display("seq_smoke: TRACK showed phases 0x%04h to abort, expected 0x%04h", seen_phases,
+               track_phases);
       failures++;
     end
   endtask
