@@ -254,8 +254,11 @@ and no slot strobe the flip and the ABORT wait without bound. IDENTIFY and
 VERIFY flip the chain back while its playback runs, which supplies a frame
 strobe within a few clocks, so they need no ``R``.
 
-In RESTORE and DECIDE the job may finish before the ABORT takes effect. It
-then ends with its own result (``ERR_NONE`` or ``ERR_NOT_BETTER``), within
+In DECIDE and RESTORE the decision may already have been carried out. An
+ABORT that arrives after the commit or rollback request ends the job with
+``ERR_ABORTED`` while the commit or rollback stands, and one that arrives in
+RESTORE lets the job end with its own result (``ERR_NONE`` or
+``ERR_NOT_BETTER``). ``CH_STATUS`` shows which set is live. Both end within
 the same bound. An ABORT written while no job runs has no effect. An ABORT
 written on the clock an automatic visit starts cancels the visit without an
 interrupt.
@@ -275,7 +278,8 @@ no job runs, no enable or disable armed                Accepted, the bank become
                                                        by APB. Further writes are accepted.
 no job runs, an enable or disable armed or draining    Refused, ``ERR_REFUSED_WRITE``
 a job owns the chain and has claimed or adopted the    Refused, ``ERR_OWNED_STORE``
-shadow bank (IDENTIFY, TRACK, VERIFY)
+shadow bank (IDENTIFY, TRACK, VERIFY), until the job
+releases it at its end
 a job owns the chain and has not claimed it yet, or    Accepted when the shadow window is open,
 does not claim (REF_CAPTURE, MONITOR)                  otherwise ``ERR_REFUSED_WRITE``
 a job runs on another chain                            Accepted as for no job
