@@ -59,12 +59,6 @@ Failing tests
 
    * - Test
      - Reason and state
-   * - ``identify_linear``
-     - The identification commits and the closed loop reaches -56.0 dB, but
-       the candidate NMSE register (-48.88 dB) differs from the model's
-       NMSE of the same capture (-48.98 dB) by just over the test's 0.1 dB
-       tolerance. The model aligns the capture with its own fractional-delay
-       filter, not the RTL's Farrow taps.
    * - ``identify_abort``
      - ABORT in every phase and the busy refusal pass, but in the ownership
        sequence an APB LUT write answers PSLVERR where the test expects it

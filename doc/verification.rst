@@ -84,6 +84,9 @@ gain_extremes        smallest and largest ``|y| / |u|`` where ``|yd|`` is at or 
 coherent_average     mean over the repetitions
 ls_farrow            six taps at offsets -2 to 3, cubic in the fraction, fitted by
                      least squares over ``|f| <= 0.17``
+DESIGN_FARROW        the observation unit's own Farrow coefficients and integer
+                     weight evaluation, typed in from the observation document. The
+                     identification scoring aligns captures with it.
 search_delay         peak of ``|c|^2`` over the window and one guard lag each side,
                      parabolic fit, then the Farrow-shifted capture at
                      ``delta - 1/4``, ``delta`` and ``delta + 1/4`` over the whole
@@ -695,7 +698,7 @@ closed-loop NMSE, linear law, K = 6, L = 8  -40 dB          -56.0 dB, ACLR -63.4
 at 40 dB ORx SNR (``identify_linear``)
 closed-loop NMSE, gain law, same settings   -40 dB          -56.3 dB, ACLR -63.8 dB
 (``identify_gain``)
-candidate NMSE register against the model   0.1 dB          0.10 dB (linear, fails), 0.10 dB (gain)
+candidate NMSE register against the model   0.1 dB          0.06 dB (linear), 0.05 dB (gain)
 baseline NMSE register against the model    0.1 dB          0.00 dB
 actuator NMSE after commit, top level       -60 dB          -61.3 dB, bit-exact
 (``identify_bitexact``)
@@ -707,8 +710,8 @@ divergence at 1.5, 3 and 5 times 1/Jmax     none, one       none; one rerun then
 (``identify_diverge``)                      halving, abort  rollback; one rerun then ERR_DIVERGED
 ==========================================  ==============  =========================================
 
-The 20 dB SNR case with L = 64 has not been run. ``identify_linear`` fails
-only on its 0.1 dB comparison of the candidate NMSE register with the
-model, which aligns the capture with its own fractional-delay filter rather
-than the RTL's Farrow taps. ``identify_abort`` fails in its ownership
-sequence (see the known issues).
+The 20 dB SNR case with L = 64 has not been run. The model aligns the
+captures with the Farrow taps of the observation unit. With its own
+least-squares filter instead, it put the candidate NMSE 0.10 dB away from
+the register in both laws (-48.98 dB against -48.88 dB for the linear law).
+``identify_abort`` fails in its ownership sequence (see the known issues).

@@ -52,6 +52,44 @@ def ls_farrow(taps=FARROW_TAPS, degree=FARROW_DEGREE, band=FARROW_BAND, grid=64)
 DEFAULT_FARROW = ls_farrow()
 
 
+@dataclass(frozen=True)
+class FixedFarrow:
+    """Farrow filter of the observation unit: integer coefficients, weights by
+    integer Horner's rule from a Q0.16 fraction."""
+    taps: np.ndarray
+    coeff: np.ndarray
+    coeff_frac: int = 16
+    mu_bits: int = 13
+    weight_frac: int = 13
+
+    def weight_words(self, fraction):
+        mu = int(fraction) >> (16 - self.mu_bits)
+        shift = self.coeff_frac - self.weight_frac
+        words = []
+        for row in self.coeff:
+            acc = int(row[-1])
+            for value in row[-2::-1]:
+                acc = ((acc * mu) >> self.mu_bits) + int(value)
+            words.append((acc + (1 << (shift - 1))) >> shift)
+        return np.array(words)
+
+    def weights(self, fraction):
+        return self.weight_words(fraction) / float(1 << self.weight_frac)
+
+
+# coefficient of tap -2 to 3 (rows) at powers 0 to 3 of the fraction, Q2.16
+FARROW_COEFF = np.array([
+    [-31, 5133, -6723, 1596],
+    [93, -38292, 56967, -18701],
+    [65458, -16799, -96835, 48151],
+    [-26, 66017, 47617, -48151],
+    [66, -19538, 863, 18701],
+    [-25, 3526, -1936, -1596],
+])
+
+DESIGN_FARROW = FixedFarrow(FARROW_TAPS, FARROW_COEFF)
+
+
 def farrow_error_db(farrow, band, grid=33):
     """Worst-fraction NMSE of the interpolator over |f| <= band against an ideal shift."""
     taps, matrix = farrow
@@ -66,16 +104,23 @@ def farrow_error_db(farrow, band, grid=33):
 
 
 def fractional_advance(x, tau, farrow=DEFAULT_FARROW, wrap=True):
-    """x(n + tau) for every n, through a Farrow interpolator.
+    """x(n + tau) for every n, through a Farrow interpolator. A FixedFarrow
+    takes tau rounded to 16 fraction bits, as the fraction register holds it.
 
     Returns the shifted signal and a mask of samples whose window stays
     inside x (all true when wrap is set)."""
     x = np.asarray(x)
     count = len(x)
-    taps, matrix = farrow
     whole = int(np.floor(tau))
     mu = tau - whole
-    weights = matrix @ (mu ** np.arange(matrix.shape[1]))
+    if isinstance(farrow, FixedFarrow):
+        taps = farrow.taps
+        fraction = int(np.floor(mu * 65536 + 0.5))
+        whole += fraction >> 16
+        weights = farrow.weights(fraction & 0xFFFF)
+    else:
+        taps, matrix = farrow
+        weights = matrix @ (mu ** np.arange(matrix.shape[1]))
     n = np.arange(count)
     out = np.zeros(count, np.result_type(x, np.complex128))
     keep = np.ones(count, bool)

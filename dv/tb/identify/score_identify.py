@@ -144,7 +144,7 @@ def committed_obs(run, prefix=""):
 def normalized_obs(run, obs, log2_l, delay):
     c = complex(run.value("c_re", float), run.value("c_im", float))
     frac = run.value("frac", float)
-    shifted, _ = adapt.fractional_advance(obs / ORX_FULL_SCALE, delay + frac)
+    shifted, _ = adapt.fractional_advance(obs / ORX_FULL_SCALE, delay + frac, adapt.DESIGN_FARROW)
     return c * shifted / (1 << log2_l)
 
 
