@@ -258,6 +258,7 @@ module ozk_dpd
   logic cap_start;
   logic cap_abort;
   cap_mode_e cap_mode;
+  logic cap_use_strobe;
   logic [3:0] cap_log2_n;
   logic [2:0] cap_log2_l;
   logic cap_busy;
@@ -270,7 +271,9 @@ module ozk_dpd
   logic play_new;
   cap_mem_e play_buffer;
   logic [CAP_INDEX_W-1:0] play_index;
+  logic play_active;
   logic pass_start;
+  logic pass_abort;
   ilc_pass_e pass_kind;
   logic [ILC_ITER_W-1:0] pass_iteration;
   cap_mem_e pass_src;
@@ -281,6 +284,7 @@ module ozk_dpd
   logic pass_done;
   logic pass_fail;
   err_e pass_err;
+  logic cond_busy;
   fp32_t err_norm;
   fp32_t ref_norm;
   logic gram_start;
@@ -329,6 +333,7 @@ module ozk_dpd
       .i_ref_written    (ref_written),
       .i_bank_status    (bank_status),
       .i_act_sel        (live_sel),
+      .i_act_drain      (drain),
       .o_job_busy       (job_busy),
       .o_job_chain      (job_chain),
       .o_job_bypass     (job_bypass),
@@ -341,6 +346,7 @@ module ozk_dpd
       .o_cap_start      (cap_start),
       .o_cap_abort      (cap_abort),
       .o_cap_mode       (cap_mode),
+      .o_cap_use_strobe (cap_use_strobe),
       .o_cap_log2_n     (cap_log2_n),
       .o_cap_log2_l     (cap_log2_l),
       .i_cap_busy       (cap_busy),
@@ -358,6 +364,7 @@ module ozk_dpd
       .o_play_source    (play_source),
       .o_play_stop      (play_stop),
       .i_play_new       (play_new),
+      .i_play_active    (play_active),
       .i_play_buffer    (play_buffer),
       .o_pass_start     (pass_start),
       .o_pass_kind      (pass_kind),
@@ -366,10 +373,12 @@ module ozk_dpd
       .o_pass_dst       (pass_dst),
       .o_pass_mode      (pass_mode),
       .o_pass_log2_l    (pass_log2_l),
+      .o_pass_abort     (pass_abort),
       .i_pass_busy      (pass_busy),
       .i_pass_done      (pass_done),
       .i_pass_fail      (pass_fail),
       .i_pass_err       (pass_err),
+      .i_cond_busy      (cond_busy),
       .i_err_norm       (err_norm),
       .i_ref_norm       (ref_norm),
       .i_auto_step      (auto_step),
@@ -484,7 +493,6 @@ module ozk_dpd
   reject_e cap_reason;
   logic [REJECT_REASONS-1:0][REJECT_COUNT_W-1:0] reject_count;
   logic obs_bank;
-  logic cond_busy;
   logic [1:0] slot;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -551,7 +559,7 @@ module ozk_dpd
       .i_cap_log2_n         (cap_log2_n),
       .i_cap_log2_l         (cap_log2_l),
       .i_cap_chain          (job_chain),
-      .i_cap_use_strobe     (1'b0),
+      .i_cap_use_strobe     (cap_use_strobe),
       .o_cap_busy           (cap_busy),
       .o_cap_done           (cap_done),
       .o_cap_fail           (cap_fail),
@@ -600,8 +608,7 @@ module ozk_dpd
 
   // ILC engine
   /* verilator lint_off UNUSEDSIGNAL */
-  // playback activity, steps and halvings are status the registers do not map yet
-  logic play_active;
+  // steps and halvings are status the registers do not map yet
   logic [STEP_W-1:0] step_used;
   logic [ILC_HALVING_W-1:0] halvings;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -609,7 +616,7 @@ module ozk_dpd
   ozk_ilc u_ilc (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
-      .i_abort              (1'b0),
+      .i_abort              (pass_abort),
       .i_play_start         (play_start),
       .i_play_source        (play_source),
       .i_play_log2_n        (job_ilc_cfg.log2_n),

@@ -278,7 +278,7 @@ package ozk_pkg;
   localparam int GRAM_TRIANGLE = COEFFS * (COEFFS + 1) / 2;
   localparam int GRAM_DEPTH = GRAM_TRIANGLE + COEFFS;
   localparam int GRAM_ADDR_W = 10;
-  localparam int COL_SHIFT_W = 6;
+  localparam int COL_SHIFT_W = 8;
   typedef logic signed [COL_SHIFT_W-1:0] col_shift_t;
 
   // correlator: 10 tile passes of H^H H, then the H^H r pass
@@ -407,6 +407,7 @@ package ozk_pkg;
     job_e job;
     logic [CHAIN_W-1:0] chain;
     logic use_ref;
+    logic slot_start;
   } job_cmd_t;
 
   typedef struct packed {
@@ -541,5 +542,20 @@ package ozk_pkg;
   localparam logic [15:0] WIN_CAP_SIZE = 16'h8000;
 
   localparam logic [31:0] ID_VALUE = 32'h4F5A_4450;
+
+  // capture-and-score steps of a job
+  typedef enum logic [1:0] {
+    STEP_REF      = 2'd0,
+    STEP_BASELINE = 2'd1,
+    STEP_LIVE     = 2'd2
+  } seq_step_e;
+
+  // answer of a capture or a pass to the sequencer step that started it
+  typedef struct packed {
+    logic busy;
+    logic done;
+    logic fail;
+    err_e err;
+  } seq_answer_t;
 
 endpackage
