@@ -177,6 +177,28 @@
     read_log();
   endtask
 
+  // IDENTIFY aborted at the first phase shown after the given one, however short
+  task automatic identify_past(input phase_e phase, input longint unsigned limit,
+                               output err_e result);
+    longint unsigned deadline;
+    bit sent;
+    clear_hooks();
+    start_job(JOB_IDENTIFY, chain);
+    deadline = cycle + limit;
+    sent = 1'b0;
+    while (!irq && !sent && cycle < deadline) begin
+      poll_status();
+      if (phase_now > int'(phase)) begin
+        reg_write(REG_JOB_CMD, 32'(JOB_ABORT));
+        if (phase_fd != 0) $fwrite(phase_fd, "abort %0d %0d\n", u_apb.last_done, phase_now);
+        sent = 1'b1;
+      end
+    end
+    abort_phase = sent ? -1 : int'(phase);
+    wait_job(limit, 1'b1, result);
+    read_log();
+  endtask
+
   task automatic identify_to_update(input longint unsigned limit, output err_e result);
     identify_until(PHASE_UPDATE, limit, result);
   endtask

@@ -1,6 +1,6 @@
   // Automatic step from the register at 0 and at 3/Jmax. Each job is aborted
-  // in PHASE_FIT, after its one update pass, because an abort while the step
-  // is divided drops the division. The first capture is still in OBS then.
+  // after its one update pass, because an abort while the step is divided
+  // drops the division. The first capture is still in OBS then.
   task automatic test_auto_step();
     real programmed[2];
     err_e result;
@@ -18,11 +18,11 @@
       prefix = $sformatf("run%0d_", n);
       write_step(chain, programmed[n]);
       info({prefix, "programmed"}, $sformatf("%.9f", programmed[n]));
-      identify_until(PHASE_FIT, 100000, result);
+      identify_past(PHASE_UPDATE, 100000, result);
       info({prefix, "result"}, $sformatf("%0d", result));
       read_estimate(prefix);
       if (result != ERR_ABORTED || abort_phase >= 0) begin
-        fail($sformatf("step %.3f: IDENTIFY ended with code %0d before PHASE_FIT",
+        fail($sformatf("step %.3f: IDENTIFY ended with code %0d before the abort",
                        programmed[n], result));
       end
       if (!estimate_known) fail($sformatf("step %.3f: KNOWN clear after the estimate", programmed[n]));
