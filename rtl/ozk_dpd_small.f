@@ -25,6 +25,7 @@ rtl/ozk_farrow.sv
 rtl/ozk_obs_gain.sv
 rtl/ozk_obs_cond.sv
 rtl/ozk_obs_slip.sv
+rtl/ozk_obs_search_stream.sv
 rtl/ozk_obs_search.sv
 rtl/ozk_obs_accumulator.sv
 rtl/ozk_obs_gain_est.sv

@@ -97,6 +97,8 @@ module ozk_observation
   logic [OBS_WORD_W-1:0] sum_word;
   cap_req_t cond_ref_req;
   cap_rsp_t cond_ref_rsp;
+  cap_req_t cond_obs_req;
+  cap_rsp_t cond_obs_rsp;
   cap_req_t slip_ref_req;
   cap_rsp_t slip_ref_rsp;
   logic slip_ref_active;
@@ -210,8 +212,10 @@ module ozk_observation
   logic [CHAIN_W-1:0] align_chain_r;
   mag_t amp_threshold_r;
   logic search_busy;
-  cap_req_t search_req;
-  cap_rsp_t search_rsp;
+  cap_req_t search_ref_req;
+  cap_rsp_t search_ref_rsp;
+  cap_req_t search_obs_req;
+  cap_rsp_t search_obs_rsp;
   logic search_done;
   logic search_fail;
   logic [ALIGN_DELAY_W-1:0] search_delay;
@@ -238,8 +242,10 @@ module ozk_observation
       .i_window       (i_search_window),
       .i_log2_n       (last_log2_n_r),
       .i_obs_bank     (o_obs_bank),
-      .o_req          (search_req),
-      .i_rsp          (search_rsp),
+      .o_ref_req      (search_ref_req),
+      .i_ref_rsp      (search_ref_rsp),
+      .o_obs_req      (search_obs_req),
+      .i_obs_rsp      (search_obs_rsp),
       .o_busy         (search_busy),
       .o_done         (search_done),
       .o_fail         (search_fail),
@@ -370,20 +376,27 @@ module ozk_observation
   assign slip_pattern = pattern_valid_r[i_cap_chain] ? pattern_r[i_cap_chain]
       : {SLIP_LAGS{SLIP_PATTERN_W'(1 << (SLIP_PATTERN_W - 1))}};
 
-  // the search takes the background search client while it runs
-  always_comb begin
-    mem_req[CLIENT_SEARCH] = search_busy ? search_req : i_cap_search_req;
-    search_rsp = search_busy ? mem_rsp[CLIENT_SEARCH] : '0;
-    o_cap_search_rsp = search_busy ? '0 : mem_rsp[CLIENT_SEARCH];
-  end
+  assign mem_req[CLIENT_SEARCH] = i_cap_search_req;
+  assign o_cap_search_rsp = mem_rsp[CLIENT_SEARCH];
 
-  // the slip check borrows the REF conditioning slot, which is idle during a capture
+  // The search reads REF and OBS on the conditioning slots, which are idle
+  // while it runs, and the slip check borrows the REF one during a capture.
   assign slip_owns_ref = slip_ref_active && o_cap_busy;
 
   always_comb begin
-    mem_req[CLIENT_COND_REF] = slip_owns_ref ? slip_ref_req : cond_ref_req;
-    slip_ref_rsp = slip_owns_ref ? mem_rsp[CLIENT_COND_REF] : '0;
-    cond_ref_rsp = slip_owns_ref ? '0 : mem_rsp[CLIENT_COND_REF];
+    mem_req[CLIENT_COND_REF] = cond_ref_req;
+    mem_req[CLIENT_COND_OBS] = cond_obs_req;
+    if (search_busy) begin
+      mem_req[CLIENT_COND_REF] = search_ref_req;
+      mem_req[CLIENT_COND_OBS] = search_obs_req;
+    end else if (slip_owns_ref) begin
+      mem_req[CLIENT_COND_REF] = slip_ref_req;
+    end
+    search_ref_rsp = search_busy ? mem_rsp[CLIENT_COND_REF] : '0;
+    search_obs_rsp = search_busy ? mem_rsp[CLIENT_COND_OBS] : '0;
+    slip_ref_rsp   = slip_owns_ref && !search_busy ? mem_rsp[CLIENT_COND_REF] : '0;
+    cond_ref_rsp   = slip_owns_ref || search_busy ? '0 : mem_rsp[CLIENT_COND_REF];
+    cond_obs_rsp   = search_busy ? '0 : mem_rsp[CLIENT_COND_OBS];
   end
 
   // conditioned read stream, lent to the refinement while it runs
@@ -408,8 +421,8 @@ module ozk_observation
       .i_ref_rsp         (cond_ref_rsp),
       .o_play_req        (mem_req[CLIENT_COND_PLAY]),
       .i_play_rsp        (mem_rsp[CLIENT_COND_PLAY]),
-      .o_obs_req         (mem_req[CLIENT_COND_OBS]),
-      .i_obs_rsp         (mem_rsp[CLIENT_COND_OBS]),
+      .o_obs_req         (cond_obs_req),
+      .i_obs_rsp         (cond_obs_rsp),
       .o_cond            (cond_raw),
       .o_busy            (cond_busy_raw)
   );
@@ -450,6 +463,10 @@ module ozk_observation
 
   a_stream_lent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) refine_busy |-> !i_cond_start);
+
+  a_search_slots_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      search_busy |-> !cond_busy_raw && !o_cap_busy && !slip_owns_ref);
 
   a_no_capture_in_refinement :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) refine_busy |-> !i_cap_start);

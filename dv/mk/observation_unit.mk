@@ -5,7 +5,7 @@ TESTS += observation_unit
 OBS_UNIT_BUILD := $(BUILD)/observation_unit
 OBS_UNIT_RTL := rtl/ozk_pkg.sv rtl/ozk_fp_pkg.sv rtl/ozk_farrow_pkg.sv rtl/ozk_ram_sp.sv rtl/ozk_capture_mem.sv \
   rtl/ozk_word_pack.sv rtl/ozk_obs_steer.sv rtl/ozk_obs_capture.sv rtl/ozk_obs_blank.sv rtl/ozk_obs_slip.sv \
-  rtl/ozk_seq_div.sv rtl/ozk_obs_accumulator.sv rtl/ozk_obs_search.sv \
+  rtl/ozk_seq_div.sv rtl/ozk_obs_accumulator.sv rtl/ozk_obs_search_stream.sv rtl/ozk_obs_search.sv \
   rtl/ozk_obs_reader.sv rtl/ozk_farrow.sv rtl/ozk_obs_gain.sv rtl/ozk_obs_cond.sv \
   rtl/ozk_cordic_mag.sv rtl/ozk_recip_table.sv rtl/ozk_recip.sv rtl/ozk_fp_add.sv rtl/ozk_fp_mul.sv \
   rtl/ozk_fp_rsqrt_seed.sv rtl/ozk_fp_rsqrt.sv rtl/ozk_fp_from_fixed.sv rtl/ozk_fp_to_fixed.sv \

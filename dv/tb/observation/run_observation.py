@@ -156,7 +156,7 @@ def run_sim(sim, workdir, test, args):
 
 def read_events(workdir):
     events = {"done": [], "fail": [], "decide": [], "first": [], "base": None, "end": None,
-              "cond_start": None, "align_start": None, "align": []}
+              "cond_start": None, "align_start": None, "align": [], "search": []}
     for line in (workdir / "events.txt").read_text().split("\n"):
         fields = line.split()
         if not fields:
@@ -868,6 +868,24 @@ def test_slip_clean(sim, workdir, rng):
     return f"steady delay {delay + frac} with D known: {l_reps} of {l_reps} repetitions kept, {n} sums exact"
 
 
+SEARCH_BUDGET = 15000
+
+
+def test_search_budget(sim, workdir, rng):
+    """Widest window at the identification size, timed from the start to the result."""
+    first, lags, tau = 40, 256, 217.3
+    outcome = align_run(sim, workdir, rng, tau, first, lags, log2_n=13, noise_lsb=1.0)
+    check(outcome is not None, "no alignment in the widest window")
+    estimate = outcome["estimate"]
+    check(abs(estimate - tau) <= 0.005, f"estimate {estimate:.4f} for {tau}")
+    clocks = outcome["clocks"]
+    FIGURES["search, refinement and gain clocks"] = clocks["total"]
+    check(clocks["total"] <= SEARCH_BUDGET,
+          f"search, refinement and gain took {clocks['total']} clocks, budget {SEARCH_BUDGET}")
+    return (f"search budget: N=8192, lags {first - 1}..{first + lags} with guards, estimate {estimate:.4f}"
+            f" for {tau}, {clocks['total']} clocks ({clocks['search']} in the search), budget {SEARCH_BUDGET}")
+
+
 def test_noise_gain(sim, workdir, rng):
     """Noise-only repetitions with every check enabled must all be accepted and averaged."""
     log2_n, log2_l = 10, 6
@@ -988,6 +1006,8 @@ def align_run(sim, workdir, rng, tau, first, lags, log2_l=0, noise_lsb=2.0, log2
      search_delay, search_frac) = events["align"][0]
     check(chain == 1, f"alignment chain {chain}")
     FIGURES["alignment clocks"] = max(FIGURES.get("alignment clocks", 0), clock - events["align_start"])
+    check(len(events["search"]) == 1, "no search result")
+    clocks = {"total": clock - events["align_start"], "search": events["search"][0][0] - events["align_start"]}
     check_grants(workdir)
     if expected is None:
         check(fail == 1 and done == 0 and err == ERR_OUT_OF_WINDOW and known == 0,
@@ -1000,7 +1020,7 @@ def align_run(sim, workdir, rng, tau, first, lags, log2_l=0, noise_lsb=2.0, log2
     return {"estimate": delay + frac / 65536, "first": first_estimate,
             "model": refine_model(sums, ref, l_reps, first_estimate), "sums": sums, "ref": ref,
             "gain": signed(gain_i, 24) + 1j * signed(gain_q, 24), "step": step,
-            "extremes": extremes, "jmin": jmin, "jmax": jmax, "l_reps": l_reps}
+            "extremes": extremes, "jmin": jmin, "jmax": jmax, "l_reps": l_reps, "clocks": clocks}
 
 
 def test_search_edges(sim, workdir, rng):
@@ -1138,6 +1158,7 @@ TESTS = {
     "slip_ref": test_slip_ref,
     "slip_clean": test_slip_clean,
     "noise_gain": test_noise_gain,
+    "search_budget": test_search_budget,
 }
 
 ALIGN_TESTS = {

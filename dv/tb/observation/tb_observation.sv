@@ -245,6 +245,9 @@ module tb_observation;
       search_delay <= int'(dut.search_delay);
       search_frac  <= int'(dut.search_frac);
     end
+    if (rst_n && event_file != 0 && (dut.search_done || dut.search_fail)) begin
+      $fwrite(event_file, "search %0d\n", cycle);
+    end
     if (rst_n && gain_extremes_valid) begin
       extremes_seen <= extremes_seen + 1;
       if (!align_done) $fatal(1, "gain extremes valid without alignment done");
