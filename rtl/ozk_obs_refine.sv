@@ -50,6 +50,7 @@ module ozk_obs_refine
   localparam int DIV_SHIFT = ALIGN_FRAC_W - 3;
   localparam int DIV_NUM_W = FIT_W + DIV_SHIFT;
   localparam int DRAIN = 32;
+  localparam int JUMP = 8;
   localparam int DRAIN_W = $clog2(DRAIN + 1);
   localparam int VALUE_W = $clog2(VALUES + 1);
   localparam int I = 1;
@@ -87,6 +88,8 @@ module ozk_obs_refine
   logic [DIV_NUM_W-1:0] quotient;
   logic [SHIFT_W-1:0] shift_r;
   logic normalized;
+  logic jump;
+  logic probe_settled;
   logic [VALUE_W-1:0] square_r;
   logic signed [SUM_W-1:0] corr_i;
   logic signed [SUM_W-1:0] corr_q;
@@ -125,10 +128,14 @@ module ozk_obs_refine
   assign o_cond_short = state_r inside {ST_PROBE, ST_PROBE_RUN};
   assign clear = o_cond_start;
   assign gain_pass = state_r inside {ST_GAIN, ST_GAIN_RUN, ST_GAIN_DRAIN};
+  // Eight bits are taken at once while the top nine of every sum are sign
+  // copies, which stops on the same shift as single steps do.
   always_comb begin
     normalized = shift_r == SHIFT_W'(SUM_W - 2);
+    jump = shift_r <= SHIFT_W'(SUM_W - 2 - JUMP);
     for (int value = 0; value < VALUES; value++) begin
       normalized |= work_r[value][SUM_W-1] != work_r[value][SUM_W-2];
+      jump &= work_r[value][SUM_W-1-:JUMP+1] == '0 || work_r[value][SUM_W-1-:JUMP+1] == '1;
     end
   end
 
@@ -164,7 +171,7 @@ module ozk_obs_refine
         end
 
         ST_PROBE_DRAIN: begin
-          if (drain_r == '0) begin
+          if (probe_settled) begin
             if (probe_r == 2'(PROBES - 1)) begin
               state_r <= ST_NORMALIZE;
             end else begin
@@ -235,7 +242,7 @@ module ozk_obs_refine
       coarse_r <= {i_delay, i_frac};
       fine_r   <= {i_delay, i_frac};
       probe_r  <= '0;
-    end else if (state_r == ST_PROBE_DRAIN && drain_r == '0) begin
+    end else if (state_r == ST_PROBE_DRAIN && probe_settled) begin
       probe_r <= probe_r + 2'd1;
     end else if (state_r == ST_DIVIDE && divide_done && !divide_by_zero) begin
       if (quotient > DIV_NUM_W'(QUARTER)) begin
@@ -247,7 +254,7 @@ module ozk_obs_refine
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == ST_PROBE_RUN || state_r == ST_GAIN_RUN) begin
+    if (state_r == ST_GAIN_RUN) begin
       drain_r <= DRAIN_W'(DRAIN);
     end else if (drain_r != '0) begin
       drain_r <= drain_r - DRAIN_W'(1);
@@ -258,6 +265,7 @@ module ozk_obs_refine
   logic [1:0] use_r;
   logic [1:0] use_2_r;
   logic valid_3_r;
+  logic [1:0] carry_r;
   logic signed [OPERAND_W-1:0] y_i[LANES];
   logic signed [OPERAND_W-1:0] y_q[LANES];
   logic signed [OPERAND_W-1:0] r_i[LANES];
@@ -280,12 +288,18 @@ module ozk_obs_refine
       use_r <= '0;
       use_2_r <= '0;
       valid_3_r <= 1'b0;
+      carry_r <= '0;
     end else begin
       use_r <= i_cond.valid ? i_cond.use_sample : '0;
       use_2_r <= use_r;
       valid_3_r <= use_2_r != '0;
+      carry_r <= {carry_r[0], valid_3_r};
     end
   end
+
+  // a probe sum is read once the stream has ended and its last term has carried
+  assign probe_settled = !i_cond_busy && !i_cond.valid && use_r == '0 && use_2_r == '0
+      && !valid_3_r && carry_r == '0;
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -343,15 +357,15 @@ module ozk_obs_refine
 
   // probe sums, then one shift a clock until a sum fills its top bits
   always_ff @(posedge i_clk) begin
-    if (state_r == ST_PROBE_DRAIN && drain_r == '0) begin
+    if (state_r == ST_PROBE_DRAIN && probe_settled) begin
       work_r[2*int'(probe_r)+I] <= corr_i;
       work_r[2*int'(probe_r)+Q] <= corr_q;
       shift_r <= '0;
     end else if (state_r == ST_NORMALIZE && !normalized) begin
       for (int value = 0; value < VALUES; value++) begin
-        work_r[value] <= work_r[value] <<< 1;
+        work_r[value] <= jump ? work_r[value] <<< JUMP : work_r[value] <<< 1;
       end
-      shift_r <= shift_r + SHIFT_W'(1);
+      shift_r <= shift_r + (jump ? SHIFT_W'(JUMP) : SHIFT_W'(1));
     end
   end
 
