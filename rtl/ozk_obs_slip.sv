@@ -51,7 +51,9 @@ module ozk_obs_slip
   localparam int LAG_POWER_W = SQUARE_W + 1;
   localparam int SCORE_W = SQUARE_W + SLIP_PATTERN_W;
   localparam int EXP_W = POS_W + 3;
-  localparam int DECISION_STAGES = 8;
+  localparam int LOW_W = 32;
+  localparam int HIGH_W = CORR_W - LOW_W;
+  localparam int DECISION_STAGES = 10;
 
   typedef logic [POS_W-1:0] pos_t;
 
@@ -292,15 +294,50 @@ module ozk_obs_slip
     end
   end
 
-  // accumulators: real and imaginary part per lag, then y and window energy
-  logic signed [PHASES-1:0][1:0][CORR_W-1:0] acc_r;
+  // Accumulators for the real and imaginary part per lag, then the y and
+  // window energies. Each adds 32 low bits a clock and takes their carry
+  // into its upper word one clock later.
+  logic [PHASES-1:0][1:0][LOW_W:0] acc_low_sum;
+  logic [PHASES-1:0][1:0][LOW_W-1:0] acc_low_r;
+  logic [PHASES-1:0][1:0] acc_carry_r;
+  logic [PHASES-1:0][1:0][HIGH_W-1:0] acc_upper_r;
+  logic [PHASES-1:0][1:0][HIGH_W-1:0] acc_high_r;
+  logic [PHASES-1:0][1:0][CORR_W-1:0] acc;
+  logic [PHASES-1:0] acc_take;
+
+  always_comb begin
+    for (int phase = 0; phase < PHASES; phase++) begin
+      acc_take[phase] = operand_valid_r[4] && operand_phase_r[4] == 2'(phase);
+      for (int c = 0; c < 2; c++) begin
+        acc_low_sum[phase][c] = {1'b0, acc_low_r[phase][c]} + {1'b0, total_r[c][LOW_W-1:0]};
+        acc[phase][c] = {
+          acc_high_r[phase][c] + acc_upper_r[phase][c] + HIGH_W'(acc_carry_r[phase][c]),
+          acc_low_r[phase][c]
+        };
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    if (i_rep_first) begin
-      acc_r <= '0;
-    end else if (operand_valid_r[4]) begin
+    for (int phase = 0; phase < PHASES; phase++) begin
       for (int c = 0; c < 2; c++) begin
-        acc_r[operand_phase_r[4]][c] <= acc_r[operand_phase_r[4]][c] + CORR_W'($signed(total_r[c]));
+        if (i_rep_first) begin
+          acc_low_r[phase][c]   <= '0;
+          acc_carry_r[phase][c] <= 1'b0;
+          acc_upper_r[phase][c] <= '0;
+          acc_high_r[phase][c]  <= '0;
+        end else begin
+          if (acc_take[phase]) begin
+            acc_low_r[phase][c]   <= acc_low_sum[phase][c][LOW_W-1:0];
+            acc_carry_r[phase][c] <= acc_low_sum[phase][c][LOW_W];
+            acc_upper_r[phase][c] <= HIGH_W'($signed(total_r[c]) >>> LOW_W);
+          end else begin
+            acc_carry_r[phase][c] <= 1'b0;
+            acc_upper_r[phase][c] <= '0;
+          end
+          acc_high_r[phase][c] <= acc_high_r[phase][c] + acc_upper_r[phase][c]
+              + HIGH_W'(acc_carry_r[phase][c]);
+        end
       end
     end
   end
@@ -325,11 +362,11 @@ module ozk_obs_slip
     if (i_rep_last) begin
       for (int l = 0; l < SLIP_LAGS; l++) begin
         for (int c = 0; c < 2; c++) begin
-          corr_mag_r[l][c] <= acc_r[l][c][CORR_MAG_W-1:0] ^ {CORR_MAG_W{acc_r[l][c][CORR_W-1]}};
+          corr_mag_r[l][c] <= acc[l][c][CORR_MAG_W-1:0] ^ {CORR_MAG_W{acc[l][c][CORR_W-1]}};
         end
       end
-      y_energy_r <= acc_r[ENERGY_PHASE][1][CORR_MAG_W-1:0];
-      w_energy_r <= acc_r[ENERGY_PHASE][0][CORR_MAG_W-1:0];
+      y_energy_r <= acc[ENERGY_PHASE][1][CORR_MAG_W-1:0];
+      w_energy_r <= acc[ENERGY_PHASE][0][CORR_MAG_W-1:0];
     end
   end
 
@@ -388,87 +425,142 @@ module ozk_obs_slip
     end
   end
 
-  // |c|^2 per lag; the coherence limit is scaled by 2^(rhs_exp - 16) relative to it
+  // |c|^2 per lag, and the coherence limit scaled by 2^(rhs_exp - 16) relative to it
   logic [SLIP_LAGS-1:0][LAG_POWER_W-1:0] power_r;
-  logic [MANT_W-1:0] energy_top_r;
+  logic [SQUARE_W-1:0] limit_r;
 
   always_ff @(posedge i_clk) begin
     if (stage_r[3]) begin
       for (int l = 0; l < SLIP_LAGS; l++) begin
         power_r[l] <= LAG_POWER_W'(corr_square_r[l][0]) + LAG_POWER_W'(corr_square_r[l][1]);
       end
-      energy_top_r <= energy_product_r;
+      limit_r <= coherence_r * energy_product_r;
     end
   end
 
-  logic [SLIP_LAGS-1:0][MANT_W-1:0] power_top_r;
-  logic [SQUARE_W-1:0] limit_r;
-
-  always_ff @(posedge i_clk) begin
-    if (stage_r[4]) begin
-      for (int l = 0; l < SLIP_LAGS; l++) begin
-        power_top_r[l] <= power_r[l][LAG_POWER_W-1-:MANT_W];
-      end
-      limit_r <= coherence_r * energy_top_r;
-    end
-  end
-
-  // lag-0 power against the limit, both as leading-one exponent and mantissa
+  // squared lag powers, and leading ones of the lag-0 power and the limit
   localparam int LAG_EARLY = 0;
   localparam int LAG_CENTER = 1;
   localparam int LAG_LATE = 2;
   localparam int WIDE_W = LAG_POWER_W + 1;
 
   logic [SLIP_LAGS-1:0][SQUARE_W-1:0] power_square_r;
-  logic [EXP_W-1:0] center_exp_r;
-  logic [EXP_W-1:0] limit_exp_r;
-  logic [WIDE_W-1:0] center_norm_r;
-  logic [WIDE_W-1:0] limit_norm_r;
+  pos_t center_msb_r;
+  pos_t limit_msb_r;
   logic center_zero_r;
   logic limit_zero_r;
   pos_t center_msb;
   pos_t limit_msb;
 
-  assign center_msb = msb_index(CORR_MAG_W'(power_r[LAG_CENTER]));
-  assign limit_msb  = msb_index(CORR_MAG_W'(limit_r));
+  assign center_msb = center_msb_r;
+  assign limit_msb  = limit_msb_r;
 
   always_ff @(posedge i_clk) begin
-    if (stage_r[5]) begin
+    if (stage_r[4]) begin
       for (int l = 0; l < SLIP_LAGS; l++) begin
-        power_square_r[l] <= power_top_r[l] * power_top_r[l];
+        power_square_r[l] <= power_r[l][LAG_POWER_W-1-:MANT_W] * power_r[l][LAG_POWER_W-1-:MANT_W];
       end
-      center_exp_r  <= EXP_W'(center_msb) + EXP_W'(corr_shift_r) + EXP_W'(corr_shift_r);
-      limit_exp_r   <= EXP_W'(limit_msb) + rhs_exp_r;
-      center_norm_r <= WIDE_W'(power_r[LAG_CENTER]) << (pos_t'(WIDE_W - 1) - center_msb);
-      limit_norm_r  <= WIDE_W'(limit_r) << (pos_t'(WIDE_W - 1) - limit_msb);
+      center_msb_r  <= msb_index(CORR_MAG_W'(power_r[LAG_CENTER]));
+      limit_msb_r   <= msb_index(CORR_MAG_W'(limit_r));
       center_zero_r <= power_r[LAG_CENTER] == '0;
       limit_zero_r  <= limit_r == '0;
     end
   end
 
-  // match against the stored pattern, shifted one sample either way
-  logic [SCORE_W-1:0] late_shifted_r;
-  logic [SCORE_W-1:0] late_kept_r;
-  logic [SCORE_W-1:0] early_shifted_r;
-  logic [SCORE_W-1:0] early_kept_r;
+  // lag-0 power against the limit, both as leading-one exponent and mantissa
+  logic [ EXP_W-1:0] center_exp_r;
+  logic [ EXP_W-1:0] limit_exp_r;
+  logic [WIDE_W-1:0] center_norm_r;
+  logic [WIDE_W-1:0] limit_norm_r;
+
+  always_ff @(posedge i_clk) begin
+    if (stage_r[5]) begin
+      center_exp_r  <= EXP_W'(center_msb) + EXP_W'(corr_shift_r) + EXP_W'(corr_shift_r);
+      limit_exp_r   <= EXP_W'(limit_msb) + rhs_exp_r;
+      center_norm_r <= WIDE_W'(power_r[LAG_CENTER]) << (pos_t'(WIDE_W - 1) - center_msb);
+      limit_norm_r  <= WIDE_W'(limit_r) << (pos_t'(WIDE_W - 1) - limit_msb);
+    end
+  end
+
+  // Match against the stored pattern, shifted one sample either way. Each
+  // 32x16 score is formed from two 16x16 halves, joined on the next clock.
+  localparam int SCORES = 4;
+  localparam int SCORE_LATE_SHIFTED = 0;
+  localparam int SCORE_LATE_KEPT = 1;
+  localparam int SCORE_EARLY_SHIFTED = 2;
+  localparam int SCORE_EARLY_KEPT = 3;
+  localparam int HALF_W = SQUARE_W / 2;
+  localparam int SCORE_HIGH_W = SCORE_W - HALF_W;
+
+  logic [SCORES-1:0][SQUARE_W-1:0] score_power;
+  logic [SCORES-1:0][SLIP_PATTERN_W-1:0] score_pattern;
+  logic [SCORES-1:0][SQUARE_W-1:0] score_low_r;
+  logic [SCORES-1:0][SQUARE_W-1:0] score_high_r;
+  logic [SCORES-1:0][SCORE_W-1:0] score_r;
   logic coherent_r;
+
+  always_comb begin
+    score_power[SCORE_LATE_SHIFTED] = power_square_r[LAG_LATE];
+    score_pattern[SCORE_LATE_SHIFTED] = pattern_r[LAG_EARLY];
+    score_power[SCORE_LATE_KEPT] = power_square_r[LAG_CENTER];
+    score_pattern[SCORE_LATE_KEPT] = pattern_r[LAG_LATE];
+    score_power[SCORE_EARLY_SHIFTED] = power_square_r[LAG_EARLY];
+    score_pattern[SCORE_EARLY_SHIFTED] = pattern_r[LAG_LATE];
+    score_power[SCORE_EARLY_KEPT] = power_square_r[LAG_CENTER];
+    score_pattern[SCORE_EARLY_KEPT] = pattern_r[LAG_EARLY];
+  end
 
   always_ff @(posedge i_clk) begin
     if (stage_r[6]) begin
-      late_shifted_r <= power_square_r[LAG_LATE] * pattern_r[LAG_EARLY];
-      late_kept_r <= power_square_r[LAG_CENTER] * pattern_r[LAG_LATE];
-      early_shifted_r <= power_square_r[LAG_EARLY] * pattern_r[LAG_LATE];
-      early_kept_r <= power_square_r[LAG_CENTER] * pattern_r[LAG_EARLY];
+      for (int k = 0; k < SCORES; k++) begin
+        score_low_r[k]  <= score_power[k][HALF_W-1:0] * score_pattern[k];
+        score_high_r[k] <= score_power[k][SQUARE_W-1:HALF_W] * score_pattern[k];
+      end
       coherent_r <= !center_zero_r && (limit_zero_r || center_exp_r > limit_exp_r
           || center_exp_r == limit_exp_r && center_norm_r > limit_norm_r);
     end
   end
 
   always_ff @(posedge i_clk) begin
+    if (stage_r[7]) begin
+      for (int k = 0; k < SCORES; k++) begin
+        score_r[k] <= {
+          score_high_r[k] + SCORE_HIGH_W'(score_low_r[k][SQUARE_W-1:HALF_W]),
+          score_low_r[k][HALF_W-1:0]
+        };
+      end
+    end
+  end
+
+  // 48-bit comparisons from their upper 32 and lower 16 bits
+  logic late_high_more_r;
+  logic late_high_same_r;
+  logic late_low_more_r;
+  logic early_high_more_r;
+  logic early_high_same_r;
+  logic early_low_more_r;
+
+  always_ff @(posedge i_clk) begin
+    if (stage_r[8]) begin
+      late_high_more_r <= score_r[SCORE_LATE_SHIFTED][SCORE_W-1:HALF_W]
+          > score_r[SCORE_LATE_KEPT][SCORE_W-1:HALF_W];
+      late_high_same_r <= score_r[SCORE_LATE_SHIFTED][SCORE_W-1:HALF_W]
+          == score_r[SCORE_LATE_KEPT][SCORE_W-1:HALF_W];
+      late_low_more_r <= score_r[SCORE_LATE_SHIFTED][HALF_W-1:0] > score_r[SCORE_LATE_KEPT][HALF_W-1:0];
+      early_high_more_r <= score_r[SCORE_EARLY_SHIFTED][SCORE_W-1:HALF_W]
+          > score_r[SCORE_EARLY_KEPT][SCORE_W-1:HALF_W];
+      early_high_same_r <= score_r[SCORE_EARLY_SHIFTED][SCORE_W-1:HALF_W]
+          == score_r[SCORE_EARLY_KEPT][SCORE_W-1:HALF_W];
+      early_low_more_r <= score_r[SCORE_EARLY_SHIFTED][HALF_W-1:0] > score_r[SCORE_EARLY_KEPT][HALF_W-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_rep_first) begin
       o_slip <= 1'b0;
-    end else if (stage_r[7] && coherent_r
-        && (late_shifted_r > late_kept_r || early_shifted_r > early_kept_r)) begin
+    end else if (stage_r[9] && coherent_r
+        && (late_high_more_r || late_high_same_r && late_low_more_r
+            || early_high_more_r || early_high_same_r && early_low_more_r)) begin
       o_slip <= 1'b1;
     end
   end
