@@ -311,32 +311,37 @@ def model_live_start(stim, cap_at, strobe):
     return t
 
 
-def slip_rule(ref=None, delay=0, coherence=0x4000, pattern=(1.0, 1.0, 1.0)):
-    """Slip decision of a repetition, in floating point from the sample-level definition.
+def slip_measure(stim, t0, start_index, sums, ref, delay):
+    """Lag powers |C(-1)|^2, |C(0)|^2, |C(1)|^2 and the two energies of a repetition.
 
     Words 1 to N/8 - 5 of the repetition take part, and in each word the ORx samples at
     positions 1 to 6 are correlated with the window at positions 0 to 7. The window is
     REF(index - D) once D is known, else the committed sum cut to its top 16 bits."""
+    n = len(sums)
+    words = n // SAMPLES_PER_WORD
+    corr = np.zeros(3, complex)
+    y_energy = w_energy = 0.0
+    for word in range(1, words - 4):
+        clock = t0 + 4 * word
+        y = np.array([complex(*stim.orx[clock + j // 2, j % 2]) for j in range(8)])
+        index = (start_index + 8 * word + np.arange(8)) % n
+        if ref is None:
+            w = (sums[index, 0] >> 4) + 1j * (sums[index, 1] >> 4)
+        else:
+            w = ref[(index - delay) % n]
+        for k, lag in enumerate((-1, 0, 1)):
+            corr[k] += np.sum(y[1:7] * np.conj(w[1 - lag:7 - lag]))
+        y_energy += np.sum(np.abs(y[1:7]) ** 2)
+        w_energy += np.sum(np.abs(w[1:7]) ** 2)
+    return np.abs(corr) ** 2, y_energy, w_energy
+
+
+def slip_rule(ref=None, delay=0, coherence=0x4000, pattern=(1.0, 1.0, 1.0)):
+    """Slip decision of a repetition, in floating point from the sample-level definition."""
     def decide(stim, t0, start_index, sums, accepted):
-        n = len(sums)
         if ref is None and accepted == 0:
             return False
-        words = n // SAMPLES_PER_WORD
-        corr = np.zeros(3, complex)
-        y_energy = w_energy = 0.0
-        for word in range(1, words - 4):
-            clock = t0 + 4 * word
-            y = np.array([complex(*stim.orx[clock + j // 2, j % 2]) for j in range(8)])
-            index = (start_index + 8 * word + np.arange(8)) % n
-            if ref is None:
-                w = (sums[index, 0] >> 4) + 1j * (sums[index, 1] >> 4)
-            else:
-                w = ref[(index - delay) % n]
-            for k, lag in enumerate((-1, 0, 1)):
-                corr[k] += np.sum(y[1:7] * np.conj(w[1 - lag:7 - lag]))
-            y_energy += np.sum(np.abs(y[1:7]) ** 2)
-            w_energy += np.sum(np.abs(w[1:7]) ** 2)
-        power = np.abs(corr) ** 2
+        power, y_energy, w_energy = slip_measure(stim, t0, start_index, sums, ref, delay)
         if not power[1] > coherence / 32768 * y_energy * w_energy:
             return False
         early, center, late = power
@@ -783,12 +788,8 @@ def ref_preload(signal):
     return entries, ref_i + 1j * ref_q
 
 
-def slip_case(sim, workdir, rng, known):
-    """The ORx delay steps by one sample in the gap before repetition 2."""
-    log2_n, log2_l = 10, 3
-    n, l_reps = 1 << log2_n, 1 << log2_l
-    delay, frac, settle, limit = 9, 0.25, 20, 3
-    gain = 0.6 * np.exp(0.9j)
+def stepped_stimulus(rng, n, delay, frac, gain, noise_lsb=2.0):
+    """Averaged capture whose ORx delay steps by one sample in the gap before repetition 2."""
     clocks = 9 * (n // 2 + GAP_CLOCKS) + 300
     signal = band_limited(n, rng)
     entries, ref = ref_preload(signal)
@@ -798,12 +799,22 @@ def slip_case(sim, workdir, rng, known):
     later = Stimulus(clocks)
     playback_stimulus(later, n, start=6, index0=8)
     noise = np.random.default_rng(rng.integers(1 << 30))
-    orx_from_playback(stim, yd, gain, delay + frac, noise, noise_lsb=2.0)
-    orx_from_playback(later, yd, gain, delay + frac + 1, noise, noise_lsb=2.0)
-    cap_at = 10
-    reps, _, _, _ = model_averaged(stim, cap_at, n, 99, settle, 255, 0, None)
+    orx_from_playback(stim, yd, gain, delay + frac, noise, noise_lsb=noise_lsb)
+    orx_from_playback(later, yd, gain, delay + frac + 1, noise, noise_lsb=noise_lsb)
+    reps, _, _, _ = model_averaged(stim, 10, n, 99, 20, 255, 0, None)
     step = reps[2]["first"] - GAP_CLOCKS // 2
     stim.orx[step:] = later.orx[step:]
+    return stim, entries, ref, clocks
+
+
+def slip_case(sim, workdir, rng, known):
+    """The ORx delay steps by one sample in the gap before repetition 2."""
+    log2_n, log2_l = 10, 3
+    n, l_reps = 1 << log2_n, 1 << log2_l
+    delay, frac, settle, limit = 9, 0.25, 20, 3
+    gain = 0.6 * np.exp(0.9j)
+    stim, entries, ref, clocks = stepped_stimulus(rng, n, delay, frac, gain)
+    cap_at = 10
     rule = slip_rule(ref if known else None, delay)
     reps, sums, counts, result = model_averaged(stim, cap_at, n, l_reps, settle, limit, 0, None, rule)
     check(result is not None and result[0] == "fail" and result[3] == SLIP
@@ -837,6 +848,74 @@ def test_slip_sum(sim, workdir, rng):
 def test_slip_ref(sim, workdir, rng):
     counts = slip_case(sim, workdir, rng, known=True)
     return f"slip against REF at D = 9.25: 2 repetitions kept, then rejects {counts}, ERR_CAP_REJECTS slip"
+
+
+COHERENCE_FULL = 32768
+
+
+def threshold_case(sim, workdir, stim, entries, ref, clocks, coherence, delay):
+    """Runs one stepped capture at the given coherence against the model's decisions."""
+    log2_n, log2_l, settle, limit, cap_at = 10, 3, 20, 3, 10
+    rule = slip_rule(ref, delay, coherence=coherence)
+    reps, sums, counts, result = model_averaged(stim, cap_at, 1 << log2_n, 1 << log2_l, settle, limit, 0,
+                                                None, rule)
+    check(result is not None, f"model has no outcome at coherence {coherence}")
+    workdir.mkdir(parents=True, exist_ok=True)
+    stim.write(workdir / "stim.hex")
+    write_preload(workdir / "preload.hex", entries)
+    run_sim(sim, workdir, "slip_threshold", {
+        "log2_n": log2_n, "log2_l": log2_l, "mode": 1, "clocks": clocks, "cap_at": cap_at,
+        "settle": settle, "watchdog": 100000, "limit": limit, "blank": 0, "delay": delay, "known": 1,
+        "coherence": coherence, "preload": len(entries), "dump": 0})
+    events = read_events(workdir)
+    if result[0] == "done":
+        check(len(events["done"]) == 1 and not events["fail"]
+              and events["done"][0][0] - events["base"] == result[1],
+              f"coherence {coherence}: done {events['done']} fail {events['fail']}, model done at {result[1]}")
+    else:
+        check(not events["done"] and len(events["fail"]) == 1, f"coherence {coherence}: done {events['done']}"
+              f" fail {events['fail']}, model {result}")
+        clock, err, reason = events["fail"][0]
+        check((clock - events["base"], err, reason) == result[1:],
+              f"coherence {coherence}: fail {(clock - events['base'], err, reason)} expected {result[1:]}")
+    check(events["decide"][-1][1:5] == [c - (1 if result[0] == "fail" and k == SLIP else 0)
+                                        for k, c in enumerate(counts)],
+          f"coherence {coherence}: reject counts {events['decide'][-1][1:5]}, model {counts}")
+    check_grants(workdir)
+    return result[0], counts
+
+
+def test_slip_threshold(sim, workdir, rng):
+    """Lag-0 coherence just under and just over CAP_SLIP_COHERENCE after a one-sample step.
+
+    The threshold is placed in the same power of two as the lag-0 power of the stepped
+    repetitions, so the decision rests on the mantissa comparison and not on the exponents."""
+    n, delay = 1024, 9
+    stim, entries, ref, clocks = stepped_stimulus(rng, n, delay, 0.25, 0.6 * np.exp(0.9j))
+    reps, sums, _, _ = model_averaged(stim, 10, n, 8, 20, 255, 0, None)
+    stepped = [slip_measure(stim, r["first"], r["start_index"], sums, ref, delay) for r in reps[2:8]]
+    ratios = [power[1] / (y_energy * w_energy) * COHERENCE_FULL for power, y_energy, w_energy in stepped]
+
+    def same_binade(coherence):
+        for power, y_energy, w_energy in stepped:
+            limit = coherence / COHERENCE_FULL * y_energy * w_energy
+            low, high = np.log2(power[1]), np.log2(limit)
+            if np.floor(low) == np.floor(high) and low % 1 > 0.01 and high % 1 < 0.9:
+                return True
+        return False
+
+    over = next((c for c in range(int(np.ceil(1.01 * max(ratios))), int(1.1 * max(ratios)))
+                 if same_binade(c)), None)
+    under = next((c for c in range(int(0.99 * min(ratios)), int(0.9 * min(ratios)), -1)
+                  if same_binade(c)), None)
+    check(over is not None and under is not None and over < 65536,
+          f"no threshold within one power of two of the coherence {min(ratios):.0f} to {max(ratios):.0f}")
+    kept, kept_counts = threshold_case(sim, workdir / "over", stim, entries, ref, clocks, over, delay)
+    check(kept == "done" and kept_counts == [0, 0, 0, 0], f"threshold {over}: model {kept} {kept_counts}")
+    slipped, slip_counts = threshold_case(sim, workdir / "under", stim, entries, ref, clocks, under, delay)
+    check(slipped == "fail" and slip_counts[SLIP] == 4, f"threshold {under}: model {slipped} {slip_counts}")
+    return (f"slip threshold: stepped coherence {min(ratios):.0f} to {max(ratios):.0f} (Q1.15), threshold"
+            f" {over} keeps all, threshold {under} rejects {slip_counts[SLIP]} as slips")
 
 
 def test_slip_clean(sim, workdir, rng):
@@ -1159,6 +1238,7 @@ TESTS = {
     "slip_clean": test_slip_clean,
     "noise_gain": test_noise_gain,
     "search_budget": test_search_budget,
+    "slip_threshold": test_slip_threshold,
 }
 
 ALIGN_TESTS = {
