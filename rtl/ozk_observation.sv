@@ -48,7 +48,6 @@ module ozk_observation
     output logic o_rep_first,
     output logic o_rep_last,
     output logic o_rep_decide,
-    input logic [REJECT_REASONS-1:0] i_rep_reject,
 
     // alignment estimation on the committed capture
     input logic i_align_start,
@@ -79,7 +78,6 @@ module ozk_observation
     output cap_rsp_t       o_cap_pass_rsp,
     input  cap_req_t       i_cap_apb_req,
     output cap_rsp_t       o_cap_apb_rsp,
-    input  cap_req_t       i_cap_search_req,
     output cap_rsp_t       o_cap_search_rsp,
     input  cap_req_t       i_cap_corr_req,
     output cap_rsp_t       o_cap_corr_rsp,
@@ -200,9 +198,9 @@ module ozk_observation
   );
 
   always_comb begin
-    rep_reject = i_rep_reject;
-    rep_reject[REJECT_BLANKING] = i_rep_reject[REJECT_BLANKING] || blank_reject;
-    rep_reject[REJECT_SLIP] = i_rep_reject[REJECT_SLIP] || slip_reject;
+    rep_reject = '0;
+    rep_reject[REJECT_BLANKING] = blank_reject;
+    rep_reject[REJECT_SLIP] = slip_reject;
   end
 
   // delay search
@@ -376,7 +374,7 @@ module ozk_observation
   assign slip_pattern = pattern_valid_r[i_cap_chain] ? pattern_r[i_cap_chain]
       : {SLIP_LAGS{SLIP_PATTERN_W'(1 << (SLIP_PATTERN_W - 1))}};
 
-  assign mem_req[CLIENT_SEARCH] = i_cap_search_req;
+  assign mem_req[CLIENT_SEARCH] = '0;
   assign o_cap_search_rsp = mem_rsp[CLIENT_SEARCH];
 
   // The search reads REF and OBS on the conditioning slots, which are idle

@@ -54,7 +54,6 @@ module tb_observation;
   logic rep_first;
   logic rep_last;
   logic rep_decide;
-  logic [REJECT_REASONS-1:0] rep_reject;
   logic cond_start;
   cap_mem_e cond_play_buffer;
   logic [3:0] cond_log2_n;
@@ -126,7 +125,6 @@ module tb_observation;
       .o_rep_first          (rep_first),
       .o_rep_last           (rep_last),
       .o_rep_decide         (rep_decide),
-      .i_rep_reject         (rep_reject),
       .i_align_start        (align_start),
       .i_search_window      (search_window),
       .o_align_busy         (align_busy),
@@ -151,7 +149,6 @@ module tb_observation;
       .o_cap_pass_rsp       (ext_rsp[CLIENT_PASS_WR]),
       .i_cap_apb_req        (ext_req[CLIENT_APB]),
       .o_cap_apb_rsp        (ext_rsp[CLIENT_APB]),
-      .i_cap_search_req     (ext_req[CLIENT_SEARCH]),
       .o_cap_search_rsp     (ext_rsp[CLIENT_SEARCH]),
       .i_cap_corr_req       (ext_req[CLIENT_CORR]),
       .o_cap_corr_rsp       (ext_rsp[CLIENT_CORR]),
@@ -181,14 +178,15 @@ module tb_observation;
   int cond_file;
   int dump_file;
 
-  // slip reason held from the marked clock to the next decision
+  // The unit has no outside reject input, so a slip reason is forced onto the
+  // slip check's output from the marked clock to the next decision.
   int reject_cycle = -1;
 
   always @(posedge clk) begin
     if (!rst_n || rep_decide) begin
-      rep_reject <= '0;
+      release dut.slip_reject;
     end else if (reject_cycle >= 0 && int'(cycle) + 1 == reject_cycle) begin
-      rep_reject <= REJECT_REASONS'(1 << REJECT_SLIP);
+      force dut.slip_reject = 1'b1;
     end
   end
 
@@ -258,11 +256,11 @@ module tb_observation;
   end
 
   // random traffic on the outside clients
-  localparam cap_client_e EXTERNAL[5] = '{
+  localparam int EXTERNAL_CLIENTS = 4;
+  localparam cap_client_e EXTERNAL[EXTERNAL_CLIENTS] = '{
       CLIENT_PLAYBACK,
       CLIENT_PASS_WR,
       CLIENT_APB,
-      CLIENT_SEARCH,
       CLIENT_CORR
   };
 
@@ -305,7 +303,7 @@ module tb_observation;
     return request;
   endfunction
 
-  for (genvar e = 0; e < 5; e++) begin : g_random
+  for (genvar e = 0; e < EXTERNAL_CLIENTS; e++) begin : g_random
     always @(posedge clk) begin
       if (!random_on) begin
         if (!random_req[EXTERNAL[e]].req || ext_rsp[EXTERNAL[e]].gnt) begin
