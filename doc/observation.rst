@@ -7,25 +7,26 @@ normalized observation to the ILC engine as the conditioned read stream. It
 contains the capture memory (``ozk_capture_mem``), so every other unit reaches
 REF, PLAY and OBS through one of its client ports.
 
-=======================  ==========================================================
-Module                   Function
-=======================  ==========================================================
-``ozk_obs_steer``        ORx select and settle count
-``ozk_obs_capture``      capture controller, accumulation, repetition decisions
-``ozk_obs_blank``        blanking check of every 256-sample block
-``ozk_obs_slip``         delay slip check of every averaged repetition
-``ozk_obs_search``       delay search and first fractional delay
-``ozk_obs_refine``       fractional refinement and gain read
-``ozk_obs_gain_est``     inverse gain c and the loop gain extremes
-``ozk_obs_accumulator``  48-bit sum, one 32-bit add per clock
-``ozk_obs_cond``         conditioned read stream
-``ozk_obs_reader``       word reader with a 4-word buffer, used three times
-``ozk_farrow``           Farrow fractional delay
-``ozk_obs_gain``         multiplication by the complex gain c
-``ozk_word_pack``        pairs into capture words
-``ozk_capture_mem``      five one-port RAMs on a fixed slot schedule
-``ozk_ram_sp``           one-port RAM wrapper
-=======================  ==========================================================
+=========================  ==========================================================
+Module                     Function
+=========================  ==========================================================
+``ozk_obs_steer``          ORx select and settle count
+``ozk_obs_capture``        capture controller, accumulation, repetition decisions
+``ozk_obs_blank``          blanking check of every 256-sample block
+``ozk_obs_slip``           delay slip check of every averaged repetition
+``ozk_obs_search``         delay search scan, peak and first fractional delay
+``ozk_obs_search_stream``  word reads and the 16-lag correlator of the search
+``ozk_obs_refine``         fractional refinement and gain read
+``ozk_obs_gain_est``       inverse gain c and the loop gain extremes
+``ozk_obs_accumulator``    48-bit sum, one 32-bit add per clock
+``ozk_obs_cond``           conditioned read stream
+``ozk_obs_reader``         word reader with a 4-word buffer, used three times
+``ozk_farrow``             Farrow fractional delay
+``ozk_obs_gain``           multiplication by the complex gain c
+``ozk_word_pack``          pairs into capture words
+``ozk_capture_mem``        five one-port RAMs on a fixed slot schedule
+``ozk_ram_sp``             one-port RAM wrapper
+=========================  ==========================================================
 
 Capture memory
 --------------
@@ -73,6 +74,10 @@ capture and on ``CLIENT_CAPTURE_RD`` in a live capture. A live capture writes
 REF and OBS in the same slot and reads no sum, so its REF write is carried by
 the idle read port. A request for a memory that its client has no slot in, or
 a read on a write slot, is a design error and is caught by an assertion.
+
+While the delay search runs, the unit lends the REF and OBS conditioning
+slots to it. The conditioned read stream and the captures are idle then, and
+an assertion checks that neither is started.
 
 Client protocol
 ~~~~~~~~~~~~~~~
@@ -219,10 +224,9 @@ slip            the repetition matches the expected lag pattern better when it
                 is shifted by one sample (see below)
 ==============  ===============================================================
 
-External checks see the repetition on ``o_rep``, ``o_rep_index``,
-``o_rep_first`` and ``o_rep_last`` and can raise further reasons on
-``i_rep_reject`` at the latest on the ``o_rep_decide`` clock. The bits are
-held by the check, and are ORed with the reasons found inside the unit.
+The repetition is also shown on ``o_rep``, ``o_rep_index``, ``o_rep_first``,
+``o_rep_last`` and ``o_rep_decide`` for monitoring outside the unit. All
+reasons are found inside the unit.
 
 A rejected repetition is counted once, under the lowest reason code it has.
 The four counters (``o_reject_count``) saturate at 255 and are cleared when a
@@ -275,9 +279,12 @@ The REF words are read in slot 2 of REF, which the conditioned read stream
 leaves idle during a capture. An assertion checks that the two never overlap.
 Live captures are not checked for a slip.
 
-The correlation sums are held in 48 bits. The decision cuts every quantity to
-a 16-bit mantissa with a shared exponent, which is exact enough for the
-comparisons above but not for ties.
+The correlation sums are held in 48 bits, each as a 32-bit low word and an
+upper word that takes the carry one clock later. The decision cuts every
+quantity to a 16-bit mantissa with a shared exponent, which is exact enough
+for the comparisons above but not for ties. It runs in ten pipeline stages
+after ``o_rep_last``, so the slip reason is set one clock before the
+``o_rep_decide`` clock.
 
 Errors
 ~~~~~~
@@ -302,8 +309,8 @@ Alignment estimation
 ``i_align_start`` starts the delay search on the committed OBS bank of the
 last capture, which must be the first averaged capture of an
 identification. The search uses N and the chain of that capture and reads
-REF and OBS through ``CLIENT_SEARCH`` in the background slot. The outside
-search port is served only while the search is idle.
+REF and OBS on their conditioning slots (slot 2), so it never waits for a
+background grant.
 
 The window is set by ``i_search_window`` with its first lag (``start``) and
 its number of lags (``lags``, 1 to 256). One guard lag is added at each end,
@@ -313,11 +320,22 @@ search forms
 ``c(d) = sum y(m) conj(REF(m - d))`` for ``m`` = 0 to 1,023,
 
 with ``y`` the OBS sum cut to its top 16 bits and the REF index taken modulo
-N. Sixteen lags are computed per pass over the 1,024 samples. A pass reads
-132 REF words and 128 OBS words one at a time and takes about 2,100 clocks
-with an idle background slot. Each lag sum is held in 48 bits in
-``ozk_obs_accumulator``, which adds 32 bits a clock and carries into the
-upper word one clock later.
+N. Sixteen lags are computed per pass over the 1,024 samples, at the word
+rate of the capture memory. Each slot round brings one REF word and one OBS
+word, and the 16 lags take two OBS samples a clock against a window of four
+REF words, so an OBS word is used up in exactly one round.
+
+A pass needs 131 REF words. The REF words of a pass are those of the pass
+before it moved down by two words, so the first three words of every pass are
+kept and used again by the next one. A pass after the first then reads 128
+REF and 128 OBS words and loads the first four words of its window on one
+clock. The second pass waits one slot round for its two new words, and from
+the third pass on every pass takes 128 rounds (512 clocks) without a gap.
+Each lag sum is held in 48 bits as a 32-bit low word and an upper word that
+takes the carry one clock later. The first term of a
+pass loads the sum instead of adding to it, and the finished sums of the
+previous pass are copied out on that clock and scanned one lag a clock while
+the next pass runs.
 
 The peak of ``|c|^2`` is found in lag order, and the first of equal values
 wins. A peak on a guard lag ends the search with ``o_align_fail`` and
@@ -403,10 +421,15 @@ longer lines up with D, and the chain keeps the flat pattern instead.
 
 While the alignment runs, ``o_cond`` shows no valid pair and ``o_cond_busy``
 stays low. Neither ``i_cond_start`` nor ``i_cap_start`` may be raised then,
-because the passes read the committed OBS bank and use the REF slot that the
-slip check of a capture would borrow. With N = 4,096 and a
-window of 16 lags the whole alignment takes 8,374 clocks, of which the three
-short passes and the gain pass take about 4,100.
+because the search and the passes read the committed OBS bank on the
+conditioning slots, and the slip check of a capture would borrow the REF one.
+
+The identification budget allows 15,000 clocks for the search, the
+refinement and the gain estimate. With N = 8,192 and a window of 256 lags
+they take 14,906 clocks from the ``i_align_start`` clock to the result, of
+which the search takes 8,780 (``make test-observation_unit``). The time does
+not depend on the data, apart from a few clocks of slot phase and of
+normalization in the refinement.
 
 Conditioned read stream
 -----------------------
@@ -516,7 +539,6 @@ o_rep_index            out  [CAP_INDEX_W-1:0]                        OBS index o
 o_rep_first            out  logic                                    first pair of a repetition
 o_rep_last             out  logic                                    last pair of a repetition
 o_rep_decide           out  logic                                    decision clock
-i_rep_reject           in   [REJECT_REASONS-1:0]                     further reasons from outside, ORed in
 i_align_start          in   logic                                    start of the delay search, one clock
 i_search_window        in   search_window_t                          first lag and number of lags of the search
 o_align_busy           out  logic                                    search in progress
@@ -541,8 +563,7 @@ i_cap_pass_req         in   cap_req_t                                pass write 
 o_cap_pass_rsp         out  cap_rsp_t
 i_cap_apb_req          in   cap_req_t                                APB client
 o_cap_apb_rsp          out  cap_rsp_t
-i_cap_search_req       in   cap_req_t                                delay search client
-o_cap_search_rsp       out  cap_rsp_t
+o_cap_search_rsp       out  cap_rsp_t                                background search client, never granted
 i_cap_corr_req         in   cap_req_t                                correlator client
 o_cap_corr_rsp         out  cap_rsp_t
 o_slot                 out  [1:0]                                    slot counter
@@ -592,9 +613,10 @@ on every clock without an access.
 ==================  =========================================================  ==============================
 Case                Stimulus                                                   Result
 ==================  =========================================================  ==============================
-slots               random traffic on the five outside clients, 6,000 clocks   6,605 grants, worst wait 11
+slots               random traffic on the four outside clients, 6,000 clocks   5,698 grants, worst wait 7
 averaged            N = 1,024, L = 4, four slot phases, overrange on the last  1,024 sums exact in each phase
-                    pair of a repetition, a valid gap, a slip reason
+                    pair of a repetition, a valid gap, a slip reason forced
+                    on the slip check's output
 reject limit        overrange in every repetition, limit 2                     ERR_CAP_REJECTS on time
 blanking            one blanked 256-sample block, one straddling two blocks    first rejected, second kept
 watchdog            playback stops, CAP_WATCHDOG = 1,500                       ERR_CAP_WATCHDOG on time
@@ -609,6 +631,12 @@ slip, REF           the same with D = 9 known and REF preloaded                2
 slip, steady        N = 2,048, L = 8, D = 14 known, delay 14.3                 all kept, 2,048 sums exact
 noise gain          N = 1,024, L = 64, noise only, every check enabled,        all kept, gain 17.82 dB
                     gain within 0.5 dB of 18.06 dB
+slip threshold      the stepped capture of slip, REF, with                     17,866: all kept,
+                    CAP_SLIP_COHERENCE once just over and once just under the  17,177: 4 slips, ERR_CAP_REJECTS
+                    lag-0 coherence of the stepped repetitions (17,351 to
+                    17,688), in the same power of two as the lag-0 power
+search budget       N = 8,192, L = 1, window 40 to 295, delay 217.3,           14,906 clocks (limit 15,000),
+                    timed from i_align_start to the result                     estimate 217.2992
 RAM wrapper         1,024 x 288 and 600 x 64 on macro models, 40,000 clocks    77,579 reads exact
 ==================  =========================================================  ==============================
 
