@@ -156,13 +156,13 @@ def run_sim(sim, workdir, test, args):
 
 def read_events(workdir):
     events = {"done": [], "fail": [], "decide": [], "first": [], "base": None, "end": None,
-              "cond_start": None, "align_start": None, "align": [], "search": []}
+              "cond_start": None, "align_start": None, "align": [], "search": [], "again": None}
     for line in (workdir / "events.txt").read_text().split("\n"):
         fields = line.split()
         if not fields:
             continue
         values = [int(v) for v in fields[1:]]
-        if fields[0] in ("base", "cond_start", "align_start"):
+        if fields[0] in ("base", "cond_start", "align_start", "again"):
             events[fields[0]] = values[0]
         elif fields[0] == "end":
             events["end"] = values
@@ -788,10 +788,11 @@ def ref_preload(signal):
     return entries, ref_i + 1j * ref_q
 
 
-def stepped_stimulus(rng, n, delay, frac, gain, noise_lsb=2.0):
+def stepped_stimulus(rng, n, delay, frac, gain, noise_lsb=2.0, signal=None, step=True):
     """Averaged capture whose ORx delay steps by one sample in the gap before repetition 2."""
     clocks = 9 * (n // 2 + GAP_CLOCKS) + 300
-    signal = band_limited(n, rng)
+    if signal is None:
+        signal = band_limited(n, rng)
     entries, ref = ref_preload(signal)
     yd = ref / REF_FULL
     stim = Stimulus(clocks)
@@ -801,9 +802,9 @@ def stepped_stimulus(rng, n, delay, frac, gain, noise_lsb=2.0):
     noise = np.random.default_rng(rng.integers(1 << 30))
     orx_from_playback(stim, yd, gain, delay + frac, noise, noise_lsb=noise_lsb)
     orx_from_playback(later, yd, gain, delay + frac + 1, noise, noise_lsb=noise_lsb)
-    reps, _, _, _ = model_averaged(stim, 10, n, 99, 20, 255, 0, None)
-    step = reps[2]["first"] - GAP_CLOCKS // 2
-    stim.orx[step:] = later.orx[step:]
+    if step:
+        reps, _, _, _ = model_averaged(stim, 10, n, 99, 20, 255, 0, None)
+        stim.orx[reps[2]["first"] - GAP_CLOCKS // 2:] = later.orx[reps[2]["first"] - GAP_CLOCKS // 2:]
     return stim, entries, ref, clocks
 
 
@@ -916,6 +917,90 @@ def test_slip_threshold(sim, workdir, rng):
     check(slipped == "fail" and slip_counts[SLIP] == 4, f"threshold {under}: model {slipped} {slip_counts}")
     return (f"slip threshold: stepped coherence {min(ratios):.0f} to {max(ratios):.0f} (Q1.15), threshold"
             f" {over} keeps all, threshold {under} rejects {slip_counts[SLIP]} as slips")
+
+
+HALF_SAMPLE_COHERENCE = 0x1000
+
+
+def half_sample_case(sim, workdir, rng, frac, stepped):
+    """Alignment on a first capture, then a second capture checked against the stored pattern."""
+    log2_n, log2_l = 10, 3
+    n, l_reps = 1 << log2_n, 1 << log2_l
+    delay, settle, limit, first, lags = 12, 20, 3, 4, 16
+    gain = 0.6 * np.exp(0.9j)
+    clocks = l_reps * (n // 2 + GAP_CLOCKS) + 200
+    signal = band_limited(n, rng)
+    entries, ref = ref_preload(signal)
+    yd = ref / REF_FULL
+    noise = np.random.default_rng(rng.integers(1 << 30))
+    stim = Stimulus(clocks)
+    playback_stimulus(stim, n, start=3, index0=8)
+    orx_from_playback(stim, yd, gain, delay + frac, noise, noise_lsb=2.0)
+    _, sums, _, result = model_averaged(stim, 5, n, l_reps, settle, limit, 0, None, slip_rule(None))
+    check(result is not None and result[0] == "done", f"model of the first capture: {result}")
+
+    # search and refinement as modelled, and the pattern kept at the searched delay
+    first_estimate = search_model(sums, ref, first, lags)
+    check(first_estimate is not None, "model search out of window")
+    refined = refine_model(sums, ref, l_reps, first_estimate)
+    y = (sums[:SEARCH_SAMPLES, 0] >> 4) + 1j * (sums[:SEARCH_SAMPLES, 1] >> 4)
+    m = np.arange(SEARCH_SAMPLES)
+    searched = int(np.floor(first_estimate))
+    pattern = tuple(abs(np.sum(y * np.conj(ref[(m - d) % n]))) ** 2 for d in (searched - 1, searched, searched + 1))
+    if int(np.floor(refined)) != searched:
+        pattern = (1.0, 1.0, 1.0)
+
+    again, _, _, again_clocks = stepped_stimulus(rng, n, delay, frac, gain, signal=signal, step=stepped)
+    rule = slip_rule(ref, int(np.floor(refined)), HALF_SAMPLE_COHERENCE, pattern)
+    reps, _, counts, expected = model_averaged(again, 10, n, l_reps, settle, limit, 0, None, rule)
+    check(expected is not None, "model of the second capture has no outcome")
+
+    both = Stimulus(clocks + again_clocks)
+    for name in ("play_valid", "play_new", "play_index", "orx_valid", "orx_over", "orx", "tap_valid",
+                 "tap_slot", "tap"):
+        getattr(both, name)[:clocks] = getattr(stim, name)
+        getattr(both, name)[clocks:] = getattr(again, name)
+    both.write(workdir / "stim.hex")
+    write_preload(workdir / "preload.hex", entries)
+    run_sim(sim, workdir, "half_sample", {
+        "log2_n": log2_n, "log2_l": log2_l, "mode": 1, "clocks": clocks, "cap_at": 5, "settle": settle,
+        "watchdog": 100000, "limit": limit, "blank": 0, "coherence": HALF_SAMPLE_COHERENCE,
+        "preload": len(entries), "align_at": 3, "window_start": first, "window_lags": lags,
+        "again": again_clocks, "again_at": 10, "dump": 0})
+    events = read_events(workdir)
+    check(len(events["align"]) == 1 and events["align"][0][1] == 1, f"alignment {events['align']}")
+    aligned = events["align"][0][6] + events["align"][0][7] / 65536
+    check(int(np.floor(aligned)) == int(np.floor(refined)) and abs(aligned - delay - frac) <= 0.005,
+          f"alignment {aligned:.4f} for {delay + frac}, refinement model {refined:.4f}")
+    base = events["again"]
+    if expected[0] == "done":
+        check(len(events["done"]) == 2 and not events["fail"] and events["done"][1][0] - base == expected[1],
+              f"second capture: done {events['done']} fail {events['fail']}, model done at {expected[1]}")
+    else:
+        check(len(events["done"]) == 1 and len(events["fail"]) == 1, f"second capture: done {events['done']}"
+              f" fail {events['fail']}, model {expected}")
+        clock, err, reason = events["fail"][0]
+        check((clock - base, err, reason) == expected[1:],
+              f"second capture fail {(clock - base, err, reason)}, model {expected[1:]}")
+    check_grants(workdir)
+    return aligned, expected[0], counts, pattern
+
+
+def test_half_sample(sim, workdir, rng):
+    """Fractions 0.48 and 0.50 with the stored pattern, with and without a one-sample step."""
+    lines = []
+    for frac in (0.48, 0.50):
+        for stepped in (False, True):
+            sub = workdir / f"f{int(frac * 100)}_{'step' if stepped else 'steady'}"
+            sub.mkdir(parents=True, exist_ok=True)
+            aligned, outcome, counts, pattern = half_sample_case(sim, sub, rng, frac, stepped)
+            wanted = "fail" if stepped else "done"
+            check(outcome == wanted and (counts[SLIP] == 4 if stepped else counts == [0, 0, 0, 0]),
+                  f"fraction {frac}, {'step' if stepped else 'steady'}: model expects {outcome} {counts}")
+            shape = "flat" if pattern == (1.0, 1.0, 1.0) else f"{pattern[2] / pattern[1]:.2f}"
+            lines.append(f"{frac:.2f} {'step' if stepped else 'steady'}: aligned {aligned:.4f}, pattern"
+                         f" P(1)/P(0) {shape}, {'4 slips' if stepped else 'all kept'}")
+    return "half sample, stored pattern: " + ", ".join(lines)
 
 
 def test_slip_clean(sim, workdir, rng):
@@ -1239,6 +1324,7 @@ TESTS = {
     "noise_gain": test_noise_gain,
     "search_budget": test_search_budget,
     "slip_threshold": test_slip_threshold,
+    "half_sample": test_half_sample,
 }
 
 ALIGN_TESTS = {

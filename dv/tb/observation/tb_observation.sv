@@ -170,6 +170,8 @@ module tb_observation;
   int abort_at = -1;
   int reject_at = -1;
   int align_at = -1;
+  int again_clocks = 0;
+  int again_at = -1;
 
   logic [STIM_W-1:0] stim[MAX_CLOCKS];
   logic [PRELOAD_W-1:0] preload[MAX_PRELOAD];
@@ -367,6 +369,8 @@ module tb_observation;
     void'($value$plusargs("abort_at=%d", abort_at));
     void'($value$plusargs("reject_at=%d", reject_at));
     void'($value$plusargs("align_at=%d", align_at));
+    void'($value$plusargs("again=%d", again_clocks));
+    void'($value$plusargs("again_at=%d", again_at));
 
     cap_cfg = '0;
     align   = '0;
@@ -417,7 +421,7 @@ module tb_observation;
     grant_file = $fopen({dir, "/grants.txt"}, "w");
     event_file = $fopen({dir, "/events.txt"}, "w");
     cond_file = $fopen({dir, "/cond.txt"}, "w");
-    if (clocks > 0) $readmemh({dir, "/stim.hex"}, stim, 0, clocks - 1);
+    if (clocks + again_clocks > 0) $readmemh({dir, "/stim.hex"}, stim, 0, clocks + again_clocks - 1);
     if (preload_words > 0) $readmemh({dir, "/preload.hex"}, preload, 0, preload_words - 1);
 
     repeat (8) @(posedge clk);
@@ -483,6 +487,21 @@ module tb_observation;
       if (align_busy) $fatal(1, "alignment still busy after its result");
       repeat (4) @(posedge clk);
       if (extremes_seen > 1) $fatal(1, "gain extremes valid for more than one clock");
+      if (align_update.value.known) align = align_update.value;
+    end
+
+    // a second capture with the alignment just found
+    if (again_clocks > 0) begin
+      $fwrite(event_file, "again %0d\n", cycle + 1);
+      for (int line = clocks; line < clocks + again_clocks; line++) begin
+        drive(line);
+        cap_start <= line == clocks + again_at;
+        @(posedge clk);
+      end
+      cap_start  <= 1'b0;
+      play_valid <= 1'b0;
+      orx.valid  <= 1'b0;
+      do @(posedge clk); while (cap_busy);
     end
 
     // conditioned read stream
