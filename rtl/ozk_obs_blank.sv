@@ -16,12 +16,18 @@ module ozk_obs_blank
   localparam int SQUARE_W = 2 * ORX_W - 1;
   localparam int PAIR_POWER_W = SQUARE_W + 2;
   localparam int ENERGY_W = PAIR_POWER_W + COUNT_W;
+  localparam int LOW_W = 32;
+  localparam int HIGH_W = ENERGY_W - LOW_W;
 
   logic [COUNT_W-1:0] count_r;
   logic [3:0][SQUARE_W-1:0] square_r;
   logic [PAIR_POWER_W-1:0] power_r;
-  logic [ENERGY_W-1:0] energy_r;
-  logic [ENERGY_W-1:0] energy_next;
+  logic [LOW_W:0] low_next;
+  logic [LOW_W-1:0] low_r;
+  logic carry_r;
+  logic [HIGH_W-1:0] high_r;
+  logic [ENERGY_W-1:0] energy;
+  logic restart;
   logic [1:0] valid_r;
   logic [1:0] first_r;
   logic [2:0] end_r;
@@ -52,11 +58,21 @@ module ozk_obs_blank
     end
   end
 
-  assign energy_next = (first_r[1] || end_r[2] ? '0 : energy_r) + ENERGY_W'(power_r);
+  // Block energy as 32 low bits and an upper word that takes their carry one
+  // clock later. The finished energy of a block is read on the clock that
+  // restarts the sum.
+  assign restart  = first_r[1] || end_r[2];
+  assign low_next = {1'b0, restart ? '0 : low_r} + (LOW_W + 1)'(power_r);
+  assign energy   = {high_r + HIGH_W'(carry_r), low_r};
 
   always_ff @(posedge i_clk) begin
     if (valid_r[1]) begin
-      energy_r <= energy_next;
+      low_r   <= low_next[LOW_W-1:0];
+      carry_r <= low_next[LOW_W];
+      high_r  <= restart ? '0 : high_r + HIGH_W'(carry_r);
+    end else begin
+      carry_r <= 1'b0;
+      high_r  <= high_r + HIGH_W'(carry_r);
     end
   end
 
@@ -64,7 +80,7 @@ module ozk_obs_blank
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || valid_r[1] && first_r[1]) begin
       o_blanked <= 1'b0;
-    end else if (end_r[2] && energy_r >> BLOCK_LOG2 < ENERGY_W'(i_threshold)) begin
+    end else if (end_r[2] && energy >> BLOCK_LOG2 < ENERGY_W'(i_threshold)) begin
       o_blanked <= 1'b1;
     end
   end
