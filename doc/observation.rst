@@ -637,6 +637,10 @@ slip threshold      the stepped capture of slip, REF, with                     1
                     17,688), in the same power of two as the lag-0 power
 search budget       N = 8,192, L = 1, window 40 to 295, delay 217.3,           14,906 clocks (limit 15,000),
                     timed from i_align_start to the result                     estimate 217.2992
+half sample         N = 1,024, L = 8, delay 12.48 and 12.50, aligned on a      stored pattern, steady: all
+                    first capture, then a second capture with that             kept, step: 4 slips,
+                    alignment, steady or with a one-sample step before         ERR_CAP_REJECTS
+                    repetition 2, CAP_SLIP_COHERENCE 0.125
 RAM wrapper         1,024 x 288 and 600 x 64 on macro models, 40,000 clocks    77,579 reads exact
 ==================  =========================================================  ==============================
 
