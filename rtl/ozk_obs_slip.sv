@@ -54,6 +54,7 @@ module ozk_obs_slip
   localparam int LOW_W = 32;
   localparam int HIGH_W = CORR_W - LOW_W;
   localparam int DECISION_STAGES = 10;
+  localparam int OPERAND_STAGES = 6;
 
   typedef logic [POS_W-1:0] pos_t;
 
@@ -208,8 +209,8 @@ module ozk_obs_slip
   // one lag a clock, then the two energies
   logic signed [USED-1:0][3:0][OPERAND_W-1:0] left_r;
   logic signed [USED-1:0][3:0][OPERAND_W-1:0] right_r;
-  logic [4:0] operand_valid_r;
-  logic [4:0][1:0] operand_phase_r;
+  logic [OPERAND_STAGES-1:0] operand_valid_r;
+  logic [OPERAND_STAGES-1:0][1:0] operand_phase_r;
 
   iq_t [USED-1:0] lagged;
 
@@ -252,18 +253,20 @@ module ozk_obs_slip
     if (!i_rst_n) begin
       operand_valid_r <= '0;
     end else begin
-      operand_valid_r <= {operand_valid_r[3:0], phase_run_r};
+      operand_valid_r <= {operand_valid_r[OPERAND_STAGES-2:0], phase_run_r};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    operand_phase_r <= {operand_phase_r[3:0], phase_r};
+    operand_phase_r <= {operand_phase_r[OPERAND_STAGES-2:0], phase_r};
   end
 
   // products, per-sample terms, sums
   logic signed [USED-1:0][3:0][MULT_W-1:0] product_r;
   logic signed [USED-1:0][1:0][TERM_W-1:0] term_r;
   logic signed [2:0][1:0][PART_W-1:0] part_r;
+  logic signed [1:0][TOTAL_W-1:0] front_r;
+  logic signed [1:0][PART_W-1:0] back_r;
   logic signed [1:0][TOTAL_W-1:0] total_r;
 
   always_ff @(posedge i_clk) begin
@@ -289,8 +292,9 @@ module ozk_obs_slip
       end
     end
     for (int c = 0; c < 2; c++) begin
-      total_r[c] <= TOTAL_W'($signed(part_r[0][c])) + TOTAL_W'($signed(part_r[1][c])) +
-          TOTAL_W'($signed(part_r[2][c]));
+      front_r[c] <= TOTAL_W'($signed(part_r[0][c])) + TOTAL_W'($signed(part_r[1][c]));
+      back_r[c]  <= part_r[2][c];
+      total_r[c] <= front_r[c] + TOTAL_W'($signed(back_r[c]));
     end
   end
 
@@ -307,7 +311,7 @@ module ozk_obs_slip
 
   always_comb begin
     for (int phase = 0; phase < PHASES; phase++) begin
-      acc_take[phase] = operand_valid_r[4] && operand_phase_r[4] == 2'(phase);
+      acc_take[phase] = operand_valid_r[OPERAND_STAGES-1] && operand_phase_r[OPERAND_STAGES-1] == 2'(phase);
       for (int c = 0; c < 2; c++) begin
         acc_low_sum[phase][c] = {1'b0, acc_low_r[phase][c]} + {1'b0, total_r[c][LOW_W-1:0]};
         acc[phase][c] = {
