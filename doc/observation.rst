@@ -332,10 +332,9 @@ REF and 128 OBS words and loads the first four words of its window on one
 clock. The second pass waits one slot round for its two new words, and from
 the third pass on every pass takes 128 rounds (512 clocks) without a gap.
 Each lag sum is held in 48 bits as a 32-bit low word and an upper word that
-takes the carry one clock later. The first term of a
-pass loads the sum instead of adding to it, and the finished sums of the
-previous pass are copied out on that clock and scanned one lag a clock while
-the next pass runs.
+takes the carry one clock later. The first term of a pass loads the sum
+instead of adding to it, and the finished sums of the previous pass are copied
+out on that clock and scanned one lag a clock while the next pass runs.
 
 The peak of ``|c|^2`` is found in lag order, and the first of equal values
 wins. A peak on a guard lag ends the search with ``o_align_fail`` and
