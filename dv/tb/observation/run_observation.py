@@ -156,13 +156,13 @@ def run_sim(sim, workdir, test, args):
 
 def read_events(workdir):
     events = {"done": [], "fail": [], "decide": [], "first": [], "base": None, "end": None,
-              "cond_start": None, "align_start": None, "align": []}
+              "cond_start": None, "align_start": None, "align": [], "search": [], "again": None}
     for line in (workdir / "events.txt").read_text().split("\n"):
         fields = line.split()
         if not fields:
             continue
         values = [int(v) for v in fields[1:]]
-        if fields[0] in ("base", "cond_start", "align_start"):
+        if fields[0] in ("base", "cond_start", "align_start", "again"):
             events[fields[0]] = values[0]
         elif fields[0] == "end":
             events["end"] = values
@@ -311,32 +311,37 @@ def model_live_start(stim, cap_at, strobe):
     return t
 
 
-def slip_rule(ref=None, delay=0, coherence=0x4000, pattern=(1.0, 1.0, 1.0)):
-    """Slip decision of a repetition, in floating point from the sample-level definition.
+def slip_measure(stim, t0, start_index, sums, ref, delay):
+    """Lag powers |C(-1)|^2, |C(0)|^2, |C(1)|^2 and the two energies of a repetition.
 
     Words 1 to N/8 - 5 of the repetition take part, and in each word the ORx samples at
     positions 1 to 6 are correlated with the window at positions 0 to 7. The window is
     REF(index - D) once D is known, else the committed sum cut to its top 16 bits."""
+    n = len(sums)
+    words = n // SAMPLES_PER_WORD
+    corr = np.zeros(3, complex)
+    y_energy = w_energy = 0.0
+    for word in range(1, words - 4):
+        clock = t0 + 4 * word
+        y = np.array([complex(*stim.orx[clock + j // 2, j % 2]) for j in range(8)])
+        index = (start_index + 8 * word + np.arange(8)) % n
+        if ref is None:
+            w = (sums[index, 0] >> 4) + 1j * (sums[index, 1] >> 4)
+        else:
+            w = ref[(index - delay) % n]
+        for k, lag in enumerate((-1, 0, 1)):
+            corr[k] += np.sum(y[1:7] * np.conj(w[1 - lag:7 - lag]))
+        y_energy += np.sum(np.abs(y[1:7]) ** 2)
+        w_energy += np.sum(np.abs(w[1:7]) ** 2)
+    return np.abs(corr) ** 2, y_energy, w_energy
+
+
+def slip_rule(ref=None, delay=0, coherence=0x4000, pattern=(1.0, 1.0, 1.0)):
+    """Slip decision of a repetition, in floating point from the sample-level definition."""
     def decide(stim, t0, start_index, sums, accepted):
-        n = len(sums)
         if ref is None and accepted == 0:
             return False
-        words = n // SAMPLES_PER_WORD
-        corr = np.zeros(3, complex)
-        y_energy = w_energy = 0.0
-        for word in range(1, words - 4):
-            clock = t0 + 4 * word
-            y = np.array([complex(*stim.orx[clock + j // 2, j % 2]) for j in range(8)])
-            index = (start_index + 8 * word + np.arange(8)) % n
-            if ref is None:
-                w = (sums[index, 0] >> 4) + 1j * (sums[index, 1] >> 4)
-            else:
-                w = ref[(index - delay) % n]
-            for k, lag in enumerate((-1, 0, 1)):
-                corr[k] += np.sum(y[1:7] * np.conj(w[1 - lag:7 - lag]))
-            y_energy += np.sum(np.abs(y[1:7]) ** 2)
-            w_energy += np.sum(np.abs(w[1:7]) ** 2)
-        power = np.abs(corr) ** 2
+        power, y_energy, w_energy = slip_measure(stim, t0, start_index, sums, ref, delay)
         if not power[1] > coherence / 32768 * y_energy * w_energy:
             return False
         early, center, late = power
@@ -783,14 +788,11 @@ def ref_preload(signal):
     return entries, ref_i + 1j * ref_q
 
 
-def slip_case(sim, workdir, rng, known):
-    """The ORx delay steps by one sample in the gap before repetition 2."""
-    log2_n, log2_l = 10, 3
-    n, l_reps = 1 << log2_n, 1 << log2_l
-    delay, frac, settle, limit = 9, 0.25, 20, 3
-    gain = 0.6 * np.exp(0.9j)
+def stepped_stimulus(rng, n, delay, frac, gain, noise_lsb=2.0, signal=None, step=True):
+    """Averaged capture whose ORx delay steps by one sample in the gap before repetition 2."""
     clocks = 9 * (n // 2 + GAP_CLOCKS) + 300
-    signal = band_limited(n, rng)
+    if signal is None:
+        signal = band_limited(n, rng)
     entries, ref = ref_preload(signal)
     yd = ref / REF_FULL
     stim = Stimulus(clocks)
@@ -798,12 +800,22 @@ def slip_case(sim, workdir, rng, known):
     later = Stimulus(clocks)
     playback_stimulus(later, n, start=6, index0=8)
     noise = np.random.default_rng(rng.integers(1 << 30))
-    orx_from_playback(stim, yd, gain, delay + frac, noise, noise_lsb=2.0)
-    orx_from_playback(later, yd, gain, delay + frac + 1, noise, noise_lsb=2.0)
+    orx_from_playback(stim, yd, gain, delay + frac, noise, noise_lsb=noise_lsb)
+    orx_from_playback(later, yd, gain, delay + frac + 1, noise, noise_lsb=noise_lsb)
+    if step:
+        reps, _, _, _ = model_averaged(stim, 10, n, 99, 20, 255, 0, None)
+        stim.orx[reps[2]["first"] - GAP_CLOCKS // 2:] = later.orx[reps[2]["first"] - GAP_CLOCKS // 2:]
+    return stim, entries, ref, clocks
+
+
+def slip_case(sim, workdir, rng, known):
+    """The ORx delay steps by one sample in the gap before repetition 2."""
+    log2_n, log2_l = 10, 3
+    n, l_reps = 1 << log2_n, 1 << log2_l
+    delay, frac, settle, limit = 9, 0.25, 20, 3
+    gain = 0.6 * np.exp(0.9j)
+    stim, entries, ref, clocks = stepped_stimulus(rng, n, delay, frac, gain)
     cap_at = 10
-    reps, _, _, _ = model_averaged(stim, cap_at, n, 99, settle, 255, 0, None)
-    step = reps[2]["first"] - GAP_CLOCKS // 2
-    stim.orx[step:] = later.orx[step:]
     rule = slip_rule(ref if known else None, delay)
     reps, sums, counts, result = model_averaged(stim, cap_at, n, l_reps, settle, limit, 0, None, rule)
     check(result is not None and result[0] == "fail" and result[3] == SLIP
@@ -839,6 +851,158 @@ def test_slip_ref(sim, workdir, rng):
     return f"slip against REF at D = 9.25: 2 repetitions kept, then rejects {counts}, ERR_CAP_REJECTS slip"
 
 
+COHERENCE_FULL = 32768
+
+
+def threshold_case(sim, workdir, stim, entries, ref, clocks, coherence, delay):
+    """Runs one stepped capture at the given coherence against the model's decisions."""
+    log2_n, log2_l, settle, limit, cap_at = 10, 3, 20, 3, 10
+    rule = slip_rule(ref, delay, coherence=coherence)
+    reps, sums, counts, result = model_averaged(stim, cap_at, 1 << log2_n, 1 << log2_l, settle, limit, 0,
+                                                None, rule)
+    check(result is not None, f"model has no outcome at coherence {coherence}")
+    workdir.mkdir(parents=True, exist_ok=True)
+    stim.write(workdir / "stim.hex")
+    write_preload(workdir / "preload.hex", entries)
+    run_sim(sim, workdir, "slip_threshold", {
+        "log2_n": log2_n, "log2_l": log2_l, "mode": 1, "clocks": clocks, "cap_at": cap_at,
+        "settle": settle, "watchdog": 100000, "limit": limit, "blank": 0, "delay": delay, "known": 1,
+        "coherence": coherence, "preload": len(entries), "dump": 0})
+    events = read_events(workdir)
+    if result[0] == "done":
+        check(len(events["done"]) == 1 and not events["fail"]
+              and events["done"][0][0] - events["base"] == result[1],
+              f"coherence {coherence}: done {events['done']} fail {events['fail']}, model done at {result[1]}")
+    else:
+        check(not events["done"] and len(events["fail"]) == 1, f"coherence {coherence}: done {events['done']}"
+              f" fail {events['fail']}, model {result}")
+        clock, err, reason = events["fail"][0]
+        check((clock - events["base"], err, reason) == result[1:],
+              f"coherence {coherence}: fail {(clock - events['base'], err, reason)} expected {result[1:]}")
+    check(events["decide"][-1][1:5] == [c - (1 if result[0] == "fail" and k == SLIP else 0)
+                                        for k, c in enumerate(counts)],
+          f"coherence {coherence}: reject counts {events['decide'][-1][1:5]}, model {counts}")
+    check_grants(workdir)
+    return result[0], counts
+
+
+def test_slip_threshold(sim, workdir, rng):
+    """Lag-0 coherence just under and just over CAP_SLIP_COHERENCE after a one-sample step.
+
+    The threshold is placed in the same power of two as the lag-0 power of the stepped
+    repetitions, so the decision rests on the mantissa comparison and not on the exponents."""
+    n, delay = 1024, 9
+    stim, entries, ref, clocks = stepped_stimulus(rng, n, delay, 0.25, 0.6 * np.exp(0.9j))
+    reps, sums, _, _ = model_averaged(stim, 10, n, 8, 20, 255, 0, None)
+    stepped = [slip_measure(stim, r["first"], r["start_index"], sums, ref, delay) for r in reps[2:8]]
+    ratios = [power[1] / (y_energy * w_energy) * COHERENCE_FULL for power, y_energy, w_energy in stepped]
+
+    def same_binade(coherence):
+        for power, y_energy, w_energy in stepped:
+            limit = coherence / COHERENCE_FULL * y_energy * w_energy
+            low, high = np.log2(power[1]), np.log2(limit)
+            if np.floor(low) == np.floor(high) and low % 1 > 0.01 and high % 1 < 0.9:
+                return True
+        return False
+
+    over = next((c for c in range(int(np.ceil(1.01 * max(ratios))), int(1.1 * max(ratios)))
+                 if same_binade(c)), None)
+    under = next((c for c in range(int(0.99 * min(ratios)), int(0.9 * min(ratios)), -1)
+                  if same_binade(c)), None)
+    check(over is not None and under is not None and over < 65536,
+          f"no threshold within one power of two of the coherence {min(ratios):.0f} to {max(ratios):.0f}")
+    kept, kept_counts = threshold_case(sim, workdir / "over", stim, entries, ref, clocks, over, delay)
+    check(kept == "done" and kept_counts == [0, 0, 0, 0], f"threshold {over}: model {kept} {kept_counts}")
+    slipped, slip_counts = threshold_case(sim, workdir / "under", stim, entries, ref, clocks, under, delay)
+    check(slipped == "fail" and slip_counts[SLIP] == 4, f"threshold {under}: model {slipped} {slip_counts}")
+    return (f"slip threshold: stepped coherence {min(ratios):.0f} to {max(ratios):.0f} (Q1.15), threshold"
+            f" {over} keeps all, threshold {under} rejects {slip_counts[SLIP]} as slips")
+
+
+HALF_SAMPLE_COHERENCE = 0x1000
+
+
+def half_sample_case(sim, workdir, rng, frac, stepped):
+    """Alignment on a first capture, then a second capture checked against the stored pattern."""
+    log2_n, log2_l = 10, 3
+    n, l_reps = 1 << log2_n, 1 << log2_l
+    delay, settle, limit, first, lags = 12, 20, 3, 4, 16
+    gain = 0.6 * np.exp(0.9j)
+    clocks = l_reps * (n // 2 + GAP_CLOCKS) + 200
+    signal = band_limited(n, rng)
+    entries, ref = ref_preload(signal)
+    yd = ref / REF_FULL
+    noise = np.random.default_rng(rng.integers(1 << 30))
+    stim = Stimulus(clocks)
+    playback_stimulus(stim, n, start=3, index0=8)
+    orx_from_playback(stim, yd, gain, delay + frac, noise, noise_lsb=2.0)
+    _, sums, _, result = model_averaged(stim, 5, n, l_reps, settle, limit, 0, None, slip_rule(None))
+    check(result is not None and result[0] == "done", f"model of the first capture: {result}")
+
+    # search and refinement as modelled, and the pattern kept at the searched delay
+    first_estimate = search_model(sums, ref, first, lags)
+    check(first_estimate is not None, "model search out of window")
+    refined = refine_model(sums, ref, l_reps, first_estimate)
+    y = (sums[:SEARCH_SAMPLES, 0] >> 4) + 1j * (sums[:SEARCH_SAMPLES, 1] >> 4)
+    m = np.arange(SEARCH_SAMPLES)
+    searched = int(np.floor(first_estimate))
+    pattern = tuple(abs(np.sum(y * np.conj(ref[(m - d) % n]))) ** 2 for d in (searched - 1, searched, searched + 1))
+    if int(np.floor(refined)) != searched:
+        pattern = (1.0, 1.0, 1.0)
+
+    again, _, _, again_clocks = stepped_stimulus(rng, n, delay, frac, gain, signal=signal, step=stepped)
+    rule = slip_rule(ref, int(np.floor(refined)), HALF_SAMPLE_COHERENCE, pattern)
+    reps, _, counts, expected = model_averaged(again, 10, n, l_reps, settle, limit, 0, None, rule)
+    check(expected is not None, "model of the second capture has no outcome")
+
+    both = Stimulus(clocks + again_clocks)
+    for name in ("play_valid", "play_new", "play_index", "orx_valid", "orx_over", "orx", "tap_valid",
+                 "tap_slot", "tap"):
+        getattr(both, name)[:clocks] = getattr(stim, name)
+        getattr(both, name)[clocks:] = getattr(again, name)
+    both.write(workdir / "stim.hex")
+    write_preload(workdir / "preload.hex", entries)
+    run_sim(sim, workdir, "half_sample", {
+        "log2_n": log2_n, "log2_l": log2_l, "mode": 1, "clocks": clocks, "cap_at": 5, "settle": settle,
+        "watchdog": 100000, "limit": limit, "blank": 0, "coherence": HALF_SAMPLE_COHERENCE,
+        "preload": len(entries), "align_at": 3, "window_start": first, "window_lags": lags,
+        "again": again_clocks, "again_at": 10, "dump": 0})
+    events = read_events(workdir)
+    check(len(events["align"]) == 1 and events["align"][0][1] == 1, f"alignment {events['align']}")
+    aligned = events["align"][0][6] + events["align"][0][7] / 65536
+    check(int(np.floor(aligned)) == int(np.floor(refined)) and abs(aligned - delay - frac) <= 0.005,
+          f"alignment {aligned:.4f} for {delay + frac}, refinement model {refined:.4f}")
+    base = events["again"]
+    if expected[0] == "done":
+        check(len(events["done"]) == 2 and not events["fail"] and events["done"][1][0] - base == expected[1],
+              f"second capture: done {events['done']} fail {events['fail']}, model done at {expected[1]}")
+    else:
+        check(len(events["done"]) == 1 and len(events["fail"]) == 1, f"second capture: done {events['done']}"
+              f" fail {events['fail']}, model {expected}")
+        clock, err, reason = events["fail"][0]
+        check((clock - base, err, reason) == expected[1:],
+              f"second capture fail {(clock - base, err, reason)}, model {expected[1:]}")
+    check_grants(workdir)
+    return aligned, expected[0], counts, pattern
+
+
+def test_half_sample(sim, workdir, rng):
+    """Fractions 0.48 and 0.50 with the stored pattern, with and without a one-sample step."""
+    lines = []
+    for frac in (0.48, 0.50):
+        for stepped in (False, True):
+            sub = workdir / f"f{int(frac * 100)}_{'step' if stepped else 'steady'}"
+            sub.mkdir(parents=True, exist_ok=True)
+            aligned, outcome, counts, pattern = half_sample_case(sim, sub, rng, frac, stepped)
+            wanted = "fail" if stepped else "done"
+            check(outcome == wanted and (counts[SLIP] == 4 if stepped else counts == [0, 0, 0, 0]),
+                  f"fraction {frac}, {'step' if stepped else 'steady'}: model expects {outcome} {counts}")
+            shape = "flat" if pattern == (1.0, 1.0, 1.0) else f"{pattern[2] / pattern[1]:.2f}"
+            lines.append(f"{frac:.2f} {'step' if stepped else 'steady'}: aligned {aligned:.4f}, pattern"
+                         f" P(1)/P(0) {shape}, {'4 slips' if stepped else 'all kept'}")
+    return "half sample, stored pattern: " + ", ".join(lines)
+
+
 def test_slip_clean(sim, workdir, rng):
     """A steady delay with D known must keep every repetition."""
     log2_n, log2_l = 11, 3
@@ -866,6 +1030,24 @@ def test_slip_clean(sim, workdir, rng):
     compare_obs(read_dump(workdir, n // 8), events["end"][1], sums, n, "slip_clean")
     check_grants(workdir)
     return f"steady delay {delay + frac} with D known: {l_reps} of {l_reps} repetitions kept, {n} sums exact"
+
+
+SEARCH_BUDGET = 15000
+
+
+def test_search_budget(sim, workdir, rng):
+    """Widest window at the identification size, timed from the start to the result."""
+    first, lags, tau = 40, 256, 217.3
+    outcome = align_run(sim, workdir, rng, tau, first, lags, log2_n=13, noise_lsb=1.0)
+    check(outcome is not None, "no alignment in the widest window")
+    estimate = outcome["estimate"]
+    check(abs(estimate - tau) <= 0.005, f"estimate {estimate:.4f} for {tau}")
+    clocks = outcome["clocks"]
+    FIGURES["search, refinement and gain clocks"] = clocks["total"]
+    check(clocks["total"] <= SEARCH_BUDGET,
+          f"search, refinement and gain took {clocks['total']} clocks, budget {SEARCH_BUDGET}")
+    return (f"search budget: N=8192, lags {first - 1}..{first + lags} with guards, estimate {estimate:.4f}"
+            f" for {tau}, {clocks['total']} clocks ({clocks['search']} in the search), budget {SEARCH_BUDGET}")
 
 
 def test_noise_gain(sim, workdir, rng):
@@ -988,6 +1170,8 @@ def align_run(sim, workdir, rng, tau, first, lags, log2_l=0, noise_lsb=2.0, log2
      search_delay, search_frac) = events["align"][0]
     check(chain == 1, f"alignment chain {chain}")
     FIGURES["alignment clocks"] = max(FIGURES.get("alignment clocks", 0), clock - events["align_start"])
+    check(len(events["search"]) == 1, "no search result")
+    clocks = {"total": clock - events["align_start"], "search": events["search"][0][0] - events["align_start"]}
     check_grants(workdir)
     if expected is None:
         check(fail == 1 and done == 0 and err == ERR_OUT_OF_WINDOW and known == 0,
@@ -1000,7 +1184,7 @@ def align_run(sim, workdir, rng, tau, first, lags, log2_l=0, noise_lsb=2.0, log2
     return {"estimate": delay + frac / 65536, "first": first_estimate,
             "model": refine_model(sums, ref, l_reps, first_estimate), "sums": sums, "ref": ref,
             "gain": signed(gain_i, 24) + 1j * signed(gain_q, 24), "step": step,
-            "extremes": extremes, "jmin": jmin, "jmax": jmax, "l_reps": l_reps}
+            "extremes": extremes, "jmin": jmin, "jmax": jmax, "l_reps": l_reps, "clocks": clocks}
 
 
 def test_search_edges(sim, workdir, rng):
@@ -1138,6 +1322,9 @@ TESTS = {
     "slip_ref": test_slip_ref,
     "slip_clean": test_slip_clean,
     "noise_gain": test_noise_gain,
+    "search_budget": test_search_budget,
+    "slip_threshold": test_slip_threshold,
+    "half_sample": test_half_sample,
 }
 
 ALIGN_TESTS = {
