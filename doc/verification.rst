@@ -702,8 +702,9 @@ identify_noise_gain    ORx blanked to noise alone (about 104 LSB RMS per compone
                        nothing after the first job), and its power divided by L squared must
                        be 10 log10(L) within 0.5 dB below the power of the L = 1 capture.
 identify_auto_step     N = 2,048, L = 4, alignment unknown, ``AUTO_STEP`` set, K = 1. Two
-                       jobs with ``CH_ALIGN_STEP`` at 0 and at 3/Jmax are aborted in
-                       PHASE_FIT. ``CH_ALIGN_STEP`` must equal 2/(Jmin + Jmax) within the
+                       jobs with ``CH_ALIGN_STEP`` at 0 and at 3/Jmax are aborted at the
+                       first phase shown after the update pass, before the baseline capture
+                       writes OBS. ``CH_ALIGN_STEP`` must equal 2/(Jmin + Jmax) within the
                        quantization of Jmin and Jmax (Q4.12) and of the step (Q3.13), Jmin
                        and Jmax being computed by the model from the committed OBS bank and
                        REF at the estimated delay and fraction, as the gain estimate defines
@@ -738,29 +739,30 @@ commit, against the desired signal at the plant's true delay.
 ==========================================  ==============  =========================================
 Figure                                      Target          Measured
 ==========================================  ==============  =========================================
-identification clocks, N = 8,192, K = 8,    800,000         743,628 (JOB_CLOCKS 743,627), committed,
+identification clocks, N = 8,192, K = 8,    800,000         729,364 (JOB_CLOCKS 729,363), committed,
 L = 16, alignment estimated                                 alignment estimated
 (``make test-identify_clocks``)
-estimated delay against the plant in the    0.005 samples   -0.0106 (fails), c 0.007 % (limit 0.2 %)
+estimated delay against the plant in the    0.005 samples   -0.0140 (fails), c 0.011 % (limit 0.2 %)
 same run
-estimated delay, fraction 0 to 0.95,         0.005 samples   0.0205 at 0.80 (fails), 7 of 20 over
+estimated delay, fraction 0 to 0.95,         0.005 samples   0.0193 at 0.90 (fails), 8 of 20 over
 N = 2,048 (``identify_align_sweep``)
-delay 90 and 105 in a window of 90 to 105,   found,          found, refused with ERR_OUT_OF_WINDOW
-89 and 106 outside                           refused         and KNOWN cleared
-averaging gain on noise alone, L = 2 to 64   0.5 dB          -0.059 dB at worst (18.11 dB at L = 64)
+delay 90 and 105 in a window of 90 to 105,   found,          105 found, 90 found as 89.982 (fails),
+89 and 106 outside                           refused         89 and 106 refused with
+                                                             ERR_OUT_OF_WINDOW and KNOWN cleared
+averaging gain on noise alone, L = 2 to 64   0.5 dB          -0.055 dB at worst (18.11 dB at L = 64)
 (``identify_noise_gain``)
-automatic step against the model's           Q4.12 and       0.98962 against 0.99643 (fails),
-2/(Jmin + Jmax) (``identify_auto_step``)     Q3.13 steps     0.99084 against 0.99143 (fails)
-closed-loop NMSE, alignment estimated,       -40 dB          -35.0 dB (fails), ACLR -63.7 dB, -54.6 dB
-40 dB ORx SNR, L = 8                                         without the PA output's 0.062-sample lag
+automatic step against the model's           Q4.12 and       0.99915 against 0.99823 (fails),
+2/(Jmin + Jmax) (``identify_auto_step``)     Q3.13 steps     1.00403 against 1.00384
+closed-loop NMSE, alignment estimated,       -40 dB          -35.8 dB (fails), ACLR -66.7 dB, -54.8 dB
+40 dB ORx SNR, L = 8                                         without the PA output's 0.056-sample lag
 (``identify_align_loop40``)
-closed-loop NMSE, alignment estimated,       +3 dB           -35.6 dB, 0.6 dB better than its 40 dB
-20 dB ORx SNR, L = 64, against 40 dB                         run, ACLR -63.9 dB
+closed-loop NMSE, alignment estimated,       +3 dB           -35.7 dB, 0.1 dB better than its 40 dB
+20 dB ORx SNR, L = 64, against 40 dB                         run, ACLR -64.8 dB
 (``identify_align_loop20``)
-closed-loop NMSE, peak at full scale         -40 dB          -31.6 dB (fails), ACLR -42.8 dB
-(``identify_peak_full``)
-closed-loop NMSE, peak 20 dB below full      -40 dB          -32.9 dB (fails), ACLR -62.8 dB, -47.1 dB
-scale (``identify_peak_backoff``)                            without the 0.079-sample lag
+closed-loop NMSE, peak at full scale         -40 dB          -32.9 dB (fails), ACLR -51.7 dB, -45.7 dB
+(``identify_peak_full``)                                    without the 0.078-sample lag
+closed-loop NMSE, peak 20 dB below full      -40 dB          not reached, IDENTIFY ends with
+scale (``identify_peak_backoff``)                            ERR_NORM (fails)
 correlator saturation count, both peak       0               not readable (fails)
 tests
 steps 1.9 and 2.5 times 1/Jmax               model's         none; one rerun in iteration 2, as the
