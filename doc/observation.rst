@@ -57,7 +57,8 @@ Slot schedule
 
 A free-running 2-bit slot counter (``o_slot``) gives every RAM one access per
 clock on a fixed schedule. Slots 0 to 2 are owned by one streaming client
-each, and slot 3 is shared by the background clients in round-robin order.
+each, and slot 3 is shared by the two background clients, APB and the
+correlator (or the bin fitter), in round-robin order.
 A streaming client therefore gets exactly one word every 4 clocks, which is
 one pair per clock.
 
@@ -597,7 +598,6 @@ i_cap_pass_req         in   cap_req_t                                pass write 
 o_cap_pass_rsp         out  cap_rsp_t
 i_cap_apb_req          in   cap_req_t                                APB client
 o_cap_apb_rsp          out  cap_rsp_t
-o_cap_search_rsp       out  cap_rsp_t                                background search client, never granted
 i_cap_corr_req         in   cap_req_t                                correlator client
 o_cap_corr_rsp         out  cap_rsp_t
 o_slot                 out  [1:0]                                    slot counter

@@ -429,6 +429,34 @@ Global registers
      - RW
      - 0x3C23D70A
      - FP32 ratio, default 0.01 (-20 dB).
+   * - 0x0098
+     - CAP_REJECTS
+     - 7:0
+     - OVERRANGE
+     - RO
+     - 0
+     - Repetitions with an ORx sample flagged overrange.
+   * -
+     -
+     - 15:8
+     - GAP
+     - RO
+     - 0
+     - Repetitions with a gap in ORx valid.
+   * -
+     -
+     - 23:16
+     - BLANKING
+     - RO
+     - 0
+     - Repetitions with a 256-sample block below ``CAP_BLANK_THRESHOLD``.
+   * -
+     -
+     - 31:24
+     - SLIP
+     - RO
+     - 0
+     - Repetitions rejected as a delay slip.
    * - 0x00A0
      - LOG_STATUS
      - 4:0
@@ -1022,6 +1050,7 @@ i_job_error         in     1                           sets ``IRQ_STATUS.JOB_ERR
 i_nmse_alarm        in     1                           sets ``IRQ_STATUS.NMSE_ALARM``
 i_nmse              in     nmse_update_t               writes ``CH_NMSE_*`` of one chain
 i_align             in     align_update_t              writes ``CH_ALIGN_*`` of one chain
+i_reject_count      in     [4][8]                      ``CAP_REJECTS``, rejected repetitions by reason
 o_search_window     out    search_window_t             ``CAP_SEARCH_WINDOW``
 o_align_fixed       out    1                           ``ILC_CTRL.ALIGN_FIXED``
 i_orx_steer         in     orx_steer_t                 ORx steering by a running job
@@ -1045,6 +1074,6 @@ register list in ``scripts/regmap.py``. ``make test-regs_header`` compiles the
 header into a testbench and compares its register and chain offsets, window
 bases, build constants, interrupt bit positions and every code of the job,
 selection, bank state, owner, trial, capture memory, phase and error
-enumerations with the package ``ozk_pkg``, 129 values in all. Field
+enumerations with the package ``ozk_pkg``, 130 values in all. Field
 positions and masks that only the register block defines (for example those
 of ``JOB_CMD``) are not compared with the header.

@@ -10,7 +10,7 @@ module ozk_capture_mem
 
   localparam int MEMS = 5;
   localparam int MEM_W = 3;
-  localparam int BACKGROUND_CLIENTS = 3;
+  localparam int BACKGROUND_CLIENTS = 2;
   localparam int MEM_WIDTH[MEMS] = '{REF_WORD_W, PLAY_WORD_W, PLAY_WORD_W, OBS_WORD_W, OBS_WORD_W};
 
   // slot owners of every memory in slots 0 to 2, slot 3 is arbitrated
@@ -41,7 +41,7 @@ module ozk_capture_mem
   endfunction
 
   function automatic logic background(cap_client_e client);
-    return client == CLIENT_APB || client == CLIENT_SEARCH || client == CLIENT_CORR;
+    return client == CLIENT_APB || client == CLIENT_CORR;
   endfunction
 
   // Live captures write REF and OBS in the same slot, so the REF write of a
@@ -99,7 +99,6 @@ module ozk_capture_mem
   // background round robin per memory
   localparam cap_client_e BACKGROUND_CLIENT[BACKGROUND_CLIENTS] = '{
       CLIENT_APB,
-      CLIENT_SEARCH,
       CLIENT_CORR
   };
 

@@ -154,6 +154,7 @@ module ozk_dpd
   loop_gain_t jmax;
   align_update_t align_update;
   align_update_t align_store;
+  logic [REJECT_REASONS-1:0][REJECT_COUNT_W-1:0] reject_count;
   search_window_t search_window;
   logic align_fixed;
   logic align_start;
@@ -205,6 +206,7 @@ module ozk_dpd
       .i_nmse_alarm     (nmse_alarm_hit),
       .i_nmse           (nmse),
       .i_align          (align_store),
+      .i_reject_count   (reject_count),
       .o_search_window  (search_window),
       .o_align_fixed    (align_fixed),
       .i_orx_steer      (orx_steer),
@@ -484,14 +486,12 @@ module ozk_dpd
   cap_rsp_t cap_corr_rsp;
   /* verilator lint_off UNUSEDSIGNAL */
   // observation status that nothing reads yet, and the slip hooks the unit serves itself
-  cap_rsp_t cap_search_rsp;
   orx_stream_t rep;
   logic [CAP_INDEX_W-1:0] rep_index;
   logic rep_first;
   logic rep_last;
   logic rep_decide;
   reject_e cap_reason;
-  logic [REJECT_REASONS-1:0][REJECT_COUNT_W-1:0] reject_count;
   logic obs_bank;
   logic [1:0] slot;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -596,7 +596,6 @@ module ozk_dpd
       .o_cap_pass_rsp       (cap_pass_rsp),
       .i_cap_apb_req        (cap_apb_req),
       .o_cap_apb_rsp        (cap_apb_rsp),
-      .o_cap_search_rsp     (cap_search_rsp),
       .i_cap_corr_req       (cap_corr_req),
       .o_cap_corr_rsp       (cap_corr_rsp),
       .o_slot               (slot)

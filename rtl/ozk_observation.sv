@@ -78,7 +78,6 @@ module ozk_observation
     output cap_rsp_t       o_cap_pass_rsp,
     input  cap_req_t       i_cap_apb_req,
     output cap_rsp_t       o_cap_apb_rsp,
-    output cap_rsp_t       o_cap_search_rsp,
     input  cap_req_t       i_cap_corr_req,
     output cap_rsp_t       o_cap_corr_rsp,
     output logic     [1:0] o_slot
@@ -374,8 +373,6 @@ module ozk_observation
   assign slip_pattern = pattern_valid_r[i_cap_chain] ? pattern_r[i_cap_chain]
       : {SLIP_LAGS{SLIP_PATTERN_W'(1 << (SLIP_PATTERN_W - 1))}};
 
-  assign mem_req[CLIENT_SEARCH] = '0;
-  assign o_cap_search_rsp = mem_rsp[CLIENT_SEARCH];
 
   // The search reads REF and OBS on the conditioning slots, which are idle
   // while it runs, and the slip check borrows the REF one during a capture.

@@ -193,10 +193,9 @@ package ozk_pkg;
     CLIENT_COND_OBS  = 4'd5,
     CLIENT_PASS_WR   = 4'd6,
     CLIENT_APB       = 4'd7,
-    CLIENT_SEARCH    = 4'd8,
-    CLIENT_CORR      = 4'd9
+    CLIENT_CORR      = 4'd8
   } cap_client_e;
-  localparam int CAP_CLIENTS = 10;
+  localparam int CAP_CLIENTS = 9;
 
   // conditioned read stream, observation to ILC engine, one pair a clock
   typedef struct packed {
@@ -511,6 +510,7 @@ package ozk_pkg;
   localparam logic [15:0] REG_TIMER_INTERVAL = 16'h0088;
   localparam logic [15:0] REG_AUTO_CTRL = 16'h008C;
   localparam logic [15:0] REG_NMSE_ALARM = 16'h0090;
+  localparam logic [15:0] REG_CAP_REJECTS = 16'h0098;
   localparam logic [15:0] REG_LOG_STATUS = 16'h00A0;
   localparam logic [15:0] REG_LOG_DATA = 16'h00A4;
 

@@ -85,6 +85,11 @@ reg(G,0x08C,"AUTO_CTRL","Automatic tracking and monitoring.",[
  (11,8,"CHAINS","RW","all","Chains visited in turn. Bits of absent chains read zero.")])
 reg(G,0x090,"NMSE_ALARM","NMSE alarm threshold.",[
  (31,0,"THRESHOLD","RW","0x3C23D70A","FP32 ratio, default 0.01 (-20 dB).")])
+reg(G,0x098,"CAP_REJECTS","Repetitions rejected in the running or last capture, by reason. Cleared when a capture starts, each count saturates at 255.",[
+ (7,0,"OVERRANGE","RO","0","Repetitions with an ORx sample flagged overrange."),
+ (15,8,"GAP","RO","0","Repetitions with a gap in ORx valid."),
+ (23,16,"BLANKING","RO","0","Repetitions with a 256-sample block below CAP_BLANK_THRESHOLD."),
+ (31,24,"SLIP","RO","0","Repetitions rejected as a delay slip.")])
 reg(G,0x0A0,"LOG_STATUS","Error log status.",[
  (4,0,"COUNT","RO","0","Entries held, 0 to 16."),
  (8,8,"OVERFLOW","W1C","0","An entry was dropped because the log was full.")])

@@ -48,6 +48,7 @@
 #define OZK_REG_TIMER_INTERVAL                   0x0088u
 #define OZK_REG_AUTO_CTRL                        0x008Cu
 #define OZK_REG_NMSE_ALARM                       0x0090u
+#define OZK_REG_CAP_REJECTS                      0x0098u
 #define OZK_REG_LOG_STATUS                       0x00A0u
 #define OZK_REG_LOG_DATA                         0x00A4u
 
@@ -172,6 +173,16 @@
 #define OZK_AUTO_CTRL_MONITOR_MASK               0x00000002u
 #define OZK_AUTO_CTRL_CHAINS_SHIFT               8u
 #define OZK_AUTO_CTRL_CHAINS_MASK                0x00000F00u
+
+/* CAP_REJECTS */
+#define OZK_CAP_REJECTS_OVERRANGE_SHIFT          0u
+#define OZK_CAP_REJECTS_OVERRANGE_MASK           0x000000FFu
+#define OZK_CAP_REJECTS_GAP_SHIFT                8u
+#define OZK_CAP_REJECTS_GAP_MASK                 0x0000FF00u
+#define OZK_CAP_REJECTS_BLANKING_SHIFT           16u
+#define OZK_CAP_REJECTS_BLANKING_MASK            0x00FF0000u
+#define OZK_CAP_REJECTS_SLIP_SHIFT               24u
+#define OZK_CAP_REJECTS_SLIP_MASK                0xFF000000u
 
 /* LOG_STATUS */
 #define OZK_LOG_STATUS_COUNT_SHIFT               0u

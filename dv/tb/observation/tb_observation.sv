@@ -149,7 +149,6 @@ module tb_observation;
       .o_cap_pass_rsp       (ext_rsp[CLIENT_PASS_WR]),
       .i_cap_apb_req        (ext_req[CLIENT_APB]),
       .o_cap_apb_rsp        (ext_rsp[CLIENT_APB]),
-      .o_cap_search_rsp     (ext_rsp[CLIENT_SEARCH]),
       .i_cap_corr_req       (ext_req[CLIENT_CORR]),
       .o_cap_corr_rsp       (ext_rsp[CLIENT_CORR]),
       .o_slot               (slot)
