@@ -13,15 +13,15 @@ bank manager's job LUT write stream.
 
 A job is started in one of two modes. A fit follows the ILC iterations and
 sets every node from yd in REF and u* in a PLAY buffer. It also stores a
-64-entry table of the amplifier's inverse AM/AM slope per chain. A tracking
-run starts from the live LUT and moves each node by a slope-scaled step
+64-entry table of the amplifier's AM/AM slope per chain. A tracking run
+starts from the live LUT and moves each node by a step scaled with that slope
 towards the error measured on a live capture.
 
 ===================  =========================================================
 Module               Function
 ===================  =========================================================
 ``ozk_bin_fit``      job sequence, node table, neighbour fill, LUT write,
-                     slope table
+                     slope table with its ``ozk_seq_div`` divider
 ``ozk_bin_fetch``    capture memory client and two-word-pair buffer
 ``ozk_bin_acc``      magnitude, weighting and node sums in two one-port RAMs
 ``ozk_bin_node``     node solver with two ``ozk_seq_div`` dividers
@@ -70,23 +70,32 @@ Slope table
 
 The written LUT also gives the amplifier's AM/AM characteristic, since
 ``|u*| = |G_i| * i/64`` at the amplitude ``|yd| = i/64`` of node ``i``. The
-unit stores the inverse slope ``d|u*|/d|yd|`` between neighbouring nodes,
-taken with the CORDIC magnitude ``|G_i|`` of each written entry.
+unit stores the slope ``d|yd|/d|u*|`` of each segment between neighbouring
+nodes, taken with the CORDIC magnitude ``|G_i|`` of each written entry. The
+rise of ``|u*|`` over one node spacing, in Q3.13, is
 
-* ``S_i = (i + 1) * |G_(i+1)| - i * |G_i|`` for ``i`` from 0 to 62,
-* ``S_63 = S_62``,
+* ``D_i = (i + 1) * |G_(i+1)| - i * |G_i|`` for ``i`` from 0 to 62,
+* ``D_63 = D_62``,
 
-clamped to [2048, 32767], that is 0.25 to 4.0 in Q3.13. The table of each
-chain is kept in the unit and marked valid (``o_slope_valid``) when its fit
-completes. A reset clears every valid flag. The table can be read through
-``i_slope_rd`` while the unit is idle, and the data is on
-``o_slope_rd_data`` on the next clock.
+clamped to [2048, 32767], that is 0.25 to 4.0. The slope is its rounded
+reciprocal
+
+``P_i = min(32767, (floor(2^27 / D_i) + 1) >> 1)``
+
+in Q3.13, so it also lies between 0.25 and 4.0. The segments are written
+into the table in node order during the LUT write, and then each one is read
+back, divided by a 28-bit ``ozk_seq_div`` and overwritten with ``P_i``. The
+second pass takes 32 clocks a node. The table of each chain is kept in the
+unit and marked valid (``o_slope_valid``) when its fit completes. A reset
+clears every valid flag. The table can be read through ``i_slope_rd`` while
+the unit is idle, and the data is on ``o_slope_rd_data`` on the next clock.
 
 Tracking
 --------
 
-The tracking update follows the slope-scaled LMS step of "Memoryless
-Polynomial Adaptive Predistortion" (section 3). It reads x from REF and the
+The tracking update is the predistortion LMS (PLMS) step of "Memoryless
+Polynomial Adaptive Predistortion" (section 3, equation 13), applied to each
+LUT node as to a coefficient of its own. It reads x from REF and the
 ILC tracking pass output ``gamma * e`` (with ``e = x - y_norm``) from the
 named PLAY buffer, so the sums are formed by the same datapath as in a fit,
 with the error in place of u* and x in place of yd. Samples with a magnitude
@@ -95,22 +104,22 @@ information at the observation SNR. The few samples that the tracking pass
 leaves out at the ends of a live capture carry a zero error but still count
 in ``B_i``. A node with ``B_i >= 2^27`` is updated as
 
-``G_i = sat16(L_i + mu * S_i * r_i)``
+``G_i = sat16(L_i + mu * P_i * r_i)``
 
 where ``L_i`` is the live entry and ``r_i = A_i * 2^16 / B_i`` is the
 complex error ratio of the node in Q1.17, formed by the node solver as in a
 fit but with 17 fraction bits and a limit of 131071. The products are
 rounded as follows.
 
-#. ``t = sat18((r * S_i + 2^12) >> 13)``, Q1.17.
+#. ``t = sat18((r * P_i + 2^12) >> 13)``, Q1.17.
 #. ``d = (t * mu + 2^19) >> 20``, Q3.13.
 #. ``G = sat16(L + d)``. A saturated node is counted.
 
-A node below the fill limit keeps its live value. The paper scales its
-gradient by the slope of the amplifier characteristic. Here the error ratio
-is multiplied by the inverse slope, which turns the step into a per-bin
-Newton step, so mu acts as a damping factor in actuator units. The clamp of
-the inverse slope at 4.0 bounds the step of a bin in hard compression.
+A node below the fill limit keeps its live value. As in the paper, the
+gradient is scaled by the slope of the amplifier characteristic at the node,
+so the step shrinks where the amplifier compresses and the update does not
+over-correct there. The lower clamp of the slope at 0.25 keeps a bin in hard
+compression moving at a quarter of the plain LMS step.
 ``mu`` arrives as FP32 (``solver_cfg_t.mu``) and is converted to Q2.16 with
 ``ozk_fp_to_fixed`` at the start of every job. It should lie between 0 and 1.
 
@@ -135,7 +144,8 @@ node weight              Q1.9       ``512 - f`` and ``f``
 ``A_i``, ``B_i``         58 bits    exact integer sums, signed
 G, live entry            Q3.13      saturated per component
 error ratio ``r_i``      Q1.17      symmetric limit 131071
-inverse slope ``S_i``    Q3.13      unsigned, 2048 to 32767
+segment ``D_i``          Q3.13      unsigned, 2048 to 32767
+slope ``P_i``            Q3.13      unsigned, 2048 to 32767
 mu                       Q2.16      from FP32, saturated
 =======================  =========  ============================================
 
@@ -195,14 +205,14 @@ than 16 clocks.
 =================================  ==========  ==========
 Phase                              Fit         Track
 =================================  ==========  ==========
-sums                               17,140      20,602
+sums                               17,140      20,666
 node solver                        3,171       3,355
-LUT write and slope table          77          66
-total                              20,388      24,023
+LUT write and slope table          2,125       66
+total                              22,436      24,087
 =================================  ==========  ==========
 
 With every grant at the 11-clock limit a word pair takes 24 clocks, so the
-sums of 8,192 samples end within 24,700 clocks and a job within 28,500
+sums of 8,192 samples end within 24,700 clocks and a job within 30,600
 clocks.
 
 The 64 LUT entries leave on ``o_lut_wr`` at one entry per clock in node order,
@@ -271,7 +281,7 @@ o_lut_wr               out  lut_write_t           shadow LUT write stream, branc
 i_slope_rd             in   logic                 slope table read, idle only
 i_slope_rd_chain       in   [CHAIN_W-1:0]         chain
 i_slope_rd_node        in   [NODE_W-1:0]          node
-o_slope_rd_data        out  [BIN_SLOPE_W-1:0]     inverse slope, the clock after the read
+o_slope_rd_data        out  [BIN_SLOPE_W-1:0]     slope ``P_i``, the clock after the read
 =====================  ===  ====================  ==================================================
 
 The actuator LUT read port answers on the clock after ``i_lut_rd_en``, so a
@@ -284,17 +294,19 @@ Verification
 ``make test-bin_fit_unit`` runs the unit against a behavioral capture memory
 that grants slot 3 at random, with up to two competing grants in a row, and
 returns noise outside ``rvalid``. The LUT read port is granted at random
-half of the time. Expected values come from ``dv/tb/bin_fit/bin_fit_cases.py``,
-an integer NumPy model of the sums, the node solver, the fill, the slope
-table and the tracking update. The fit stimulus has no samples between the
-magnitudes of nodes 38 and 44, so nodes 39 to 43 are filled from their
+half of the time. Expected values come from the reference model
+(``ozk_model.bin_fit``), an integer model of the sums, the node solver, the
+fill, the slope table and the tracking update, through
+``dv/tb/bin_fit/bin_fit_cases.py``. The fit stimulus has no samples between
+the magnitudes of nodes 38 and 44, so nodes 39 to 43 are filled from their
 neighbours with a tie at node 41, and the two lowest fitted nodes saturate.
 The tracking run uses an amplitude threshold of 0.1 of full scale and a mu of
 0.75, and two of its live nodes sit near full scale so that their update
-saturates. The model also checks that the fitted nodes lie within 0.01 of the
-gain used to make the stimulus (4.7e-3 at worst), and that every tracking
-step between nodes 10 and 59 lies within 5 % of ``mu * r * S`` in floating
-point (2.9 % at worst).
+saturates. The stimulus script also checks that the fitted nodes lie within
+0.01 of the gain used to make the stimulus (4.7e-3 at worst), that every
+tracking step between nodes 10 and 59 lies within 5 % of ``mu * r * P``
+computed in floating point from the fitted set (3.4 % at worst), and that the
+slope at node 60 is below half the slope at node 10.
 
 =======================================  =============================================
 Check                                    Result

@@ -46,9 +46,14 @@ module ozk_bin_fit
   localparam int COUNT_W = CAP_INDEX_W + 1;
   localparam int SLOPE_PRODUCT_W = NODE_W + 1 + MAG_W;
 
-  // inverse slope limits, 0.25 to 4 in Q3.13
-  localparam int INV_SLOPE_MIN = 2 ** (LUT_FRAC_BITS - 2);
-  localparam int INV_SLOPE_MAX = 2 ** (LUT_W - 1) - 1;
+  // segment limits, 0.25 to 4 in Q3.13, so the slope spans the same range
+  localparam int SEGMENT_MIN = 2 ** (LUT_FRAC_BITS - 2);
+  localparam int SEGMENT_MAX = 2 ** (LUT_W - 1) - 1;
+
+  // slope 1 / segment in Q3.13, with one more quotient bit for rounding
+  localparam int SLOPE_NUM_W = 2 * LUT_FRAC_BITS + 2;
+  localparam logic [SLOPE_NUM_W-1:0] SLOPE_DIVIDEND = SLOPE_NUM_W'(1) << (2 * LUT_FRAC_BITS + 1);
+  localparam int SLOPE_MAX = 2 ** (BIN_SLOPE_W - 1) - 1;
 
   typedef enum logic [3:0] {
     STATE_IDLE,
@@ -59,6 +64,10 @@ module ozk_bin_fit
     STATE_SOLVE,
     STATE_WRITE,
     STATE_SLOPE,
+    STATE_INVERT_READ,
+    STATE_INVERT_START,
+    STATE_INVERT_WAIT,
+    STATE_INVERT_WRITE,
     STATE_DONE,
     STATE_FAIL,
     STATE_ABORT
@@ -220,6 +229,9 @@ module ozk_bin_fit
   logic slope_wr_r;
   logic [NODE_W-1:0] slope_wr_node_r;
   logic [BIN_SLOPE_W-1:0] slope_wr_value_r;
+  logic [BIN_SLOPE_W-1:0] slope_rounded;
+  logic invert_busy;
+  logic invert_done;
 
   function automatic logic [SLOPE_ADDR_W-1:0] slope_index(logic [CHAIN_W-1:0] chain,
                                                           logic [NODE_W-1:0] node);
@@ -235,6 +247,12 @@ module ozk_bin_fit
       slope_enable = 1'b1;
       slope_write  = 1'b1;
       slope_addr   = slope_index(chain_r, slope_wr_node_r);
+    end else if (state_r == STATE_INVERT_READ) begin
+      slope_enable = 1'b1;
+    end else if (state_r == STATE_INVERT_WRITE) begin
+      slope_enable = 1'b1;
+      slope_write  = 1'b1;
+      slope_wdata  = slope_rounded;
     end else if (state_r == STATE_READ) begin
       slope_enable = track_r;
     end else if (state_r == STATE_IDLE && i_slope_rd) begin
@@ -273,7 +291,7 @@ module ozk_bin_fit
       .i_start    (solve_start),
       .i_track    (track_r),
       .i_acc      (acc_rd_data),
-      .i_inv_slope(slope_rdata),
+      .i_slope    (slope_rdata),
       .i_mu       (mu_r),
       .i_live     (table_r[node_r]),
       .o_busy     (solve_busy),
@@ -299,7 +317,7 @@ module ozk_bin_fit
 
   assign write_last = node_r == NODE_W'(LAST_NODE);
   assign output_active = write_valid_r || lut_wr_valid_r || mag_valid_r != '0 || product_valid_r
-      || slope_wr_r;
+      || slope_wr_r || invert_busy;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -357,9 +375,17 @@ module ozk_bin_fit
             end
           end
           STATE_SLOPE: begin
-            if (track_r ? !write_valid_r && !lut_wr_valid_r : slope_last_r) begin
+            if (track_r && !write_valid_r && !lut_wr_valid_r) begin
               state_r <= STATE_DONE;
+            end else if (!track_r && slope_last_r) begin
+              state_r <= STATE_INVERT_READ;
             end
+          end
+          STATE_INVERT_READ: state_r <= STATE_INVERT_START;
+          STATE_INVERT_START: state_r <= STATE_INVERT_WAIT;
+          STATE_INVERT_WAIT: if (invert_done) state_r <= STATE_INVERT_WRITE;
+          STATE_INVERT_WRITE: begin
+            state_r <= write_last ? STATE_DONE : STATE_INVERT_READ;
           end
           STATE_DONE: begin
             state_r <= STATE_IDLE;
@@ -424,7 +450,7 @@ module ozk_bin_fit
           nearest_r <= '{valid: 1'b1, node: node_r};
         end
       end
-      if (state_r == STATE_WRITE) begin
+      if (state_r == STATE_WRITE || state_r == STATE_INVERT_WRITE) begin
         node_r <= node_r + 1'b1;
       end
     end
@@ -483,7 +509,7 @@ module ozk_bin_fit
           data: lut_wr_data_r
       };
 
-  // inverse slope (i + 1)|G(i + 1)| - i|G(i)|
+  // segment (i + 1)|G(i + 1)| - i|G(i)|, the rise of |u*| over one node
   iq_t gain_sample;
   mag_t gain_mag;
   logic [NODE_W-1:0] mag_node_r[CORDIC_LATENCY];
@@ -536,10 +562,10 @@ module ozk_bin_fit
       if (product_valid_r && product_node_r != '0) begin
         slope_wr_r <= 1'b1;
         slope_wr_node_r <= product_node_r - 1'b1;
-        if (difference < (SLOPE_PRODUCT_W + 1)'(INV_SLOPE_MIN)) begin
-          slope_wr_value_r <= BIN_SLOPE_W'(INV_SLOPE_MIN);
-        end else if (difference > (SLOPE_PRODUCT_W + 1)'(INV_SLOPE_MAX)) begin
-          slope_wr_value_r <= BIN_SLOPE_W'(INV_SLOPE_MAX);
+        if (difference < (SLOPE_PRODUCT_W + 1)'(SEGMENT_MIN)) begin
+          slope_wr_value_r <= BIN_SLOPE_W'(SEGMENT_MIN);
+        end else if (difference > (SLOPE_PRODUCT_W + 1)'(SEGMENT_MAX)) begin
+          slope_wr_value_r <= BIN_SLOPE_W'(SEGMENT_MAX);
         end else begin
           slope_wr_value_r <= BIN_SLOPE_W'(difference);
         end
@@ -549,6 +575,43 @@ module ozk_bin_fit
       end else begin
         slope_wr_r <= 1'b0;
       end
+    end
+  end
+
+  // slope 1 / segment, node by node in place
+  // The segments are written first and inverted in a second pass, because the
+  // divider takes one node at a time while the LUT stream runs one per clock.
+  logic [SLOPE_NUM_W-1:0] invert_quotient;
+  logic [SLOPE_NUM_W-1:0] invert_rounded;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // the segment is never below 2048, so no zero divisor reaches it
+  logic [BIN_SLOPE_W-1:0] invert_remainder;
+  logic invert_by_zero;
+  // verilator lint_on UNUSEDSIGNAL
+
+  ozk_seq_div #(
+      .NUM_W(SLOPE_NUM_W),
+      .DEN_W(BIN_SLOPE_W)
+  ) u_invert (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (state_r == STATE_INVERT_START),
+      .i_dividend   (SLOPE_DIVIDEND),
+      .i_divisor    (slope_rdata),
+      .o_busy       (invert_busy),
+      .o_done       (invert_done),
+      .o_quotient   (invert_quotient),
+      .o_remainder  (invert_remainder),
+      .o_div_by_zero(invert_by_zero)
+  );
+
+  assign invert_rounded = (invert_quotient + 1'b1) >> 1;
+
+  always_comb begin
+    slope_rounded = BIN_SLOPE_W'(invert_rounded);
+    if (invert_rounded > SLOPE_NUM_W'(SLOPE_MAX)) begin
+      slope_rounded = BIN_SLOPE_W'(SLOPE_MAX);
     end
   end
 
@@ -573,6 +636,10 @@ module ozk_bin_fit
 
   a_take_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> taken_r < samples_r);
+
+  a_segment_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == STATE_INVERT_START |-> slope_rdata >= BIN_SLOPE_W'(SEGMENT_MIN));
 
   a_fill_has_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -7,7 +7,7 @@ module ozk_bin_node
     input logic i_start,
     input logic i_track,
     input bin_acc_t i_acc,
-    input logic [BIN_SLOPE_W-1:0] i_inv_slope,
+    input logic [BIN_SLOPE_W-1:0] i_slope,
     input logic signed [ADAPT_W-1:0] i_mu,
     input lut_entry_t i_live,
 
@@ -35,7 +35,7 @@ module ozk_bin_node
   localparam logic [NUM_W:0] FIT_LIMIT = (NUM_W + 1)'(2 ** (LUT_W - 1) - 1);
   localparam logic [NUM_W:0] TRACK_LIMIT = (NUM_W + 1)'(2 ** (RATIO_W - 1) - 1);
 
-  // inverse slope Q3.13 and mu Q2.16 bring the ratio Q1.17 to Q3.13
+  // slope Q3.13 and mu Q2.16 bring the ratio Q1.17 to Q3.13
   localparam int SLOPE_SHIFT = LUT_FRAC_BITS;
   localparam int MU_SHIFT = (ADAPT_W - 1) + (ADAPT_W - 2) - LUT_FRAC_BITS;
   localparam int SLOPE_PRODUCT_W = RATIO_W + BIN_SLOPE_W + 1;
@@ -64,7 +64,7 @@ module ozk_bin_node
   step_e step_r;
   logic track_r;
   bin_acc_t acc_r;
-  logic [BIN_SLOPE_W-1:0] inv_slope_r;
+  logic [BIN_SLOPE_W-1:0] slope_r;
   logic signed [ADAPT_W-1:0] mu_r;
   lut_entry_t live_r;
   logic [SHIFT_W-1:0] shift_r;
@@ -171,7 +171,7 @@ module ozk_bin_node
     if (step_r == STEP_IDLE && i_start) begin
       track_r <= i_track;
       acc_r <= i_acc;
-      inv_slope_r <= i_inv_slope;
+      slope_r <= i_slope;
       mu_r <= i_mu;
       live_r <= i_live;
     end
@@ -245,7 +245,7 @@ module ozk_bin_node
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < COMPONENTS; c++) begin
       if (step_r == STEP_SLOPE) begin
-        slope_product_r[c] <= ratio_r[c] * $signed({1'b0, inv_slope_r});
+        slope_product_r[c] <= ratio_r[c] * $signed({1'b0, slope_r});
       end
       if (step_r == STEP_SCALE) begin
         step_value_r[c] <= clamp_step(slope_product_r[c]);

@@ -8,7 +8,7 @@ BIN_FIT_UNIT_DIR := $(BUILD)/bin_fit_unit
 .PHONY: test-bin_fit_unit
 test-bin_fit_unit:
 	@mkdir -p $(BIN_FIT_UNIT_DIR)
-	$(PYTHON) dv/tb/bin_fit/bin_fit_cases.py --out $(BIN_FIT_UNIT_DIR)
+	PYTHONPATH=dv/model $(PYTHON) dv/tb/bin_fit/bin_fit_cases.py --out $(BIN_FIT_UNIT_DIR)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Mdir $(BIN_FIT_UNIT_DIR)/obj -I$(BIN_FIT_UNIT_DIR) \
 	  --top-module tb_bin_fit $(BIN_FIT_RTL) dv/tb/bin_fit/tb_bin_fit.sv -o tb_bin_fit
 	@set -o pipefail; cd $(BIN_FIT_UNIT_DIR) && timeout 120 ./obj/tb_bin_fit +verilator+seed+7 | tee run.log

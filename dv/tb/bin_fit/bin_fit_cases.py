@@ -5,125 +5,11 @@ import os
 
 import numpy as np
 
-NODES = 64
-LAST_NODE = NODES - 1
-FRAC_W = 9
+from ozk_model.bin_fit import LAST_NODE, cordic_mag, fit, node_sums, track
+from ozk_model.constants import LUT_NODES as NODES
+
 WORD_SAMPLES = 8
-FILL_MIN = 1 << 27
-NUM_W = 42
-DEN_W = 24
-FIT_SHIFT = 13
-TRACK_SHIFT = 17
-FIT_LIMIT = 2**15 - 1
-TRACK_LIMIT = 2**17 - 1
-INV_SLOPE_MIN = 2**11
-INV_SLOPE_MAX = 2**15 - 1
 ERR_PIVOT = 9
-
-
-def cordic_mag(i, q):
-    x = abs(int(i)) << 3
-    y = abs(int(q)) << 3
-    for k in range(13):
-        if y >= 0:
-            x, y = x + (y >> k), y - (x >> k)
-        else:
-            x, y = x - (y >> k), y + (x >> k)
-    return min(65535, (x * 39797) >> 19)
-
-
-def node_sums(ref, play, threshold=None):
-    """Weighted sums per node, as the actuator weights its two nodes."""
-    sums = [[0, 0, 0] for _ in range(NODES)]
-    for (yi, yq), (ui, uq) in zip(ref, play):
-        mag = cordic_mag(yi, yq)
-        if threshold is not None and mag < threshold:
-            continue
-        node = mag >> FRAC_W
-        frac = mag & ((1 << FRAC_W) - 1)
-        if node >= LAST_NODE:
-            node, frac = LAST_NODE, 0
-        terms = (ui * yi + uq * yq, uq * yi - ui * yq, yi * yi + yq * yq)
-        for t, term in enumerate(terms):
-            upper = frac * term
-            sums[node][t] += (term << FRAC_W) - upper
-            if node < LAST_NODE:
-                sums[node + 1][t] += upper
-    return sums
-
-
-def ratio(value, power, shift, limit):
-    """Quotient of the node solver: rounded, saturated, sign of value."""
-    length = power.bit_length()
-    sh = max(0, length - DEN_W)
-    den = power >> sh
-    num = min((abs(value) << shift) >> sh, 2**NUM_W - 1)
-    rounded = (num // den + 1) >> 1
-    saturated = rounded > limit
-    rounded = min(rounded, limit)
-    return (-rounded if value < 0 else rounded), saturated
-
-
-def clamp(value, low, high):
-    return max(low, min(high, value))
-
-
-def fit(sums):
-    values = [None] * NODES
-    filled = [False] * NODES
-    sat_count = 0
-    for node, (re, im, power) in enumerate(sums):
-        if power < FILL_MIN:
-            continue
-        filled[node] = True
-        gi, si = ratio(re, power, FIT_SHIFT, FIT_LIMIT)
-        gq, sq = ratio(im, power, FIT_SHIFT, FIT_LIMIT)
-        values[node] = (gi, gq)
-        sat_count += int(si or sq)
-    if not any(filled):
-        return None
-    lut = []
-    source = []
-    for node in range(NODES):
-        if filled[node]:
-            src = node
-        else:
-            below = [j for j in range(node) if filled[j]]
-            above = [j for j in range(node + 1, NODES) if filled[j]]
-            if below and (not above or node - below[-1] <= above[0] - node):
-                src = below[-1]
-            else:
-                src = above[0]
-        source.append(src)
-        lut.append(values[src])
-    products = [i * cordic_mag(*lut[i]) for i in range(NODES)]
-    slope = [clamp(products[i + 1] - products[i], INV_SLOPE_MIN, INV_SLOPE_MAX)
-             for i in range(LAST_NODE)]
-    slope.append(slope[-1])
-    return lut, slope, sat_count, source
-
-
-def track(sums, live, slope, mu):
-    lut = []
-    sat_count = 0
-    updated = 0
-    for node, (re, im, power) in enumerate(sums):
-        if power < FILL_MIN:
-            lut.append(live[node])
-            continue
-        updated += 1
-        entry = []
-        saturated = False
-        for value, old in ((re, live[node][0]), (im, live[node][1])):
-            r, _ = ratio(value, power, TRACK_SHIFT, TRACK_LIMIT)
-            step = clamp((r * slope[node] + (1 << 12)) >> 13, -(2**17), 2**17 - 1)
-            change = (step * mu + (1 << 19)) >> 20
-            new = old + change
-            saturated |= not -(2**15) <= new <= 2**15 - 1
-            entry.append(clamp(new, -(2**15), 2**15 - 1))
-        sat_count += int(saturated)
-        lut.append(tuple(entry))
-    return (lut, sat_count) if updated else None
 
 
 def pack(samples, width):
@@ -228,21 +114,28 @@ def main():
     # two live nodes sit near full scale so that their update saturates
     live = list(fit_lut)
     for node in (50, 51):
-        live[node] = (32700, live[node][1])
+        live[node] = (32750, live[node][1])
     track_lut, track_sat = track(track_sums, live, fit_slope, mu_fixed)
     changed = sum(1 for a, b in zip(track_lut, live) if a != b)
     assert track_sat == 2, track_sat
 
-    # the step must follow mu * error ratio * inverse slope in floating point
+    # the step must follow mu * error ratio * AM/AM slope, with the slope
+    # taken in floating point from the fitted set
+    gain_mag = np.abs(fitted)
+    segment = np.arange(1, NODES) * gain_mag[1:] - np.arange(NODES - 1) * gain_mag[:-1]
+    float_slope = 1 / np.clip(np.append(segment, segment[-1]), 0.25, 4.0)
     worst = 0.0
     for node in range(10, 60):
         if node in (50, 51):
             continue
         r = node / 64
-        expected = (mu_fixed / 65536) * track_error(r) * fit_slope[node] / 8192
+        expected = (mu_fixed / 65536) * track_error(r) * float_slope[node]
         got = (complex(*track_lut[node]) - complex(*live[node])) / 8192
         worst = max(worst, abs(got - expected) / abs(expected))
     assert worst < 0.05, worst
+
+    # in compression the slope must shrink the step, as the paper intends
+    assert float_slope[60] < 0.5 * float_slope[10], float_slope[[10, 60]]
 
     write_words(f"{args.out}/fit_ref.hex", pack(fit_ref, 16), 256)
     write_words(f"{args.out}/fit_play.hex", pack(fit_play, 18), 288)
@@ -265,7 +158,7 @@ def main():
         f.write(f"localparam int ERR_PIVOT_CODE = {ERR_PIVOT};\n")
     print(f"model: fit {filled_nodes} filled nodes, {fit_sat} saturated, "
           f"error to stimulus gain {model_error:.2e}; track {changed} nodes changed, "
-          f"{track_sat} saturated, step within {worst:.1%} of mu * ratio * inverse slope")
+          f"{track_sat} saturated, step within {worst:.1%} of mu * ratio * slope")
 
 
 if __name__ == "__main__":
