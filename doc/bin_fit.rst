@@ -126,8 +126,9 @@ compression moving at a quarter of the plain LMS step.
 The live entries are read through the actuator LUT read port of the chain,
 one node per grant in node order, while the samples are summed. Reading the
 actuator's LUT, rather than keeping a copy, makes tracking start from the
-set that is actually live, whether it came from a fit, a tracking run or an
-APB load. Tracking on a chain without a valid slope table fails at once with
+set that is actually live. Note that the sequencer starts TRACK only on a
+live set with its theta-valid flag set, that is one built by IDENTIFY or
+TRACK, so a set loaded over APB and committed by VERIFY is not tracked. Tracking on a chain without a valid slope table fails at once with
 ``ERR_NO_ALIGNMENT``. A run in which no node passes the fill limit fails with
 ``ERR_PIVOT``. The candidate is written into the shadow bank like any other
 set and is verified by the sequencer before it is committed.

@@ -197,6 +197,14 @@ input, starting at the first valid pair after the capture starts. With
 ``JOB_CMD.SLOT_START`` set it starts at the first valid pair with
 ``i_tx_slot`` high instead, and that pair's lane 0 is REF sample 0.
 
+Both builds run the same jobs with the same steps, checks and results. In the
+Small-cell build the fit of IDENTIFY and TRACK is made by the bin fitter in
+place of the correlator, solver and LUT generator, and it shows only the
+phase FIT. ``SOLVER_*`` other than ``TRACK_MU`` and the coefficient map have
+no effect there. A TRACK of a chain with no completed fit since reset ends
+with ``ERR_NO_ALIGNMENT`` in phase FIT, because the slope table that its
+update needs is written by the fit.
+
 Abort
 ~~~~~
 

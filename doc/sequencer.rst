@@ -3,8 +3,9 @@ Sequencer
 
 The sequencer (``ozk_seq``) runs the adaptation jobs of the block. It takes
 one command at a time from the register block, latches the job parameters,
-drives the observation unit, the ILC engine, the correlator, the solver, the
-LUT generator and the bank manager through the steps of the job, and reports
+drives the observation unit, the ILC engine, the fit (the correlator, solver
+and LUT generator of the Macro build or the bin fitter of the Small-cell
+build) and the bank manager through the steps of the job, and reports
 the outcome in ``JOB_STATUS``, ``JOB_CLOCKS``, the error log and the
 interrupt. It also holds the owner tag of REF and starts the automatic
 tracking and monitoring visits.
@@ -60,14 +61,13 @@ matters for the settle count of a steer to ``CAP_CTRL.ORX_SELECT``. The
 datapath configuration of the chain cannot change while the job owns it,
 because the register block refuses such writes.
 
-The checks below run at the start of a job in this order. The first four take
-one clock and the bank request of the last one takes two. A refused job ends
+The checks below run at the start of a job in this order. The first three
+take one clock and the bank request of the last one takes two. A refused job ends
 with the job error interrupt and one log entry.
 
 =============================================  ====================  ======================  =============
 Condition                                      Jobs                  Code                    Logged phase
 =============================================  ====================  ======================  =============
-Small-cell build                               IDENTIFY, TRACK       ``ERR_REFUSED_WRITE``   PHASE_FIT
 alignment of the chain not known               see below             ``ERR_NO_ALIGNMENT``    PHASE_ALIGN
 ``USE_REF`` with no REF loaded for the chain   IDENTIFY, VERIFY      ``ERR_NO_REF``          PHASE_REF
 bypass live, or live theta-valid flag clear    TRACK                 ``ERR_NO_COMMITTED``    PHASE_IDLE
@@ -184,6 +184,18 @@ a second live capture with its NMSE pass, and commit or rollback follow as in
 IDENTIFY. The live set and the candidate are scored on different traffic, so
 ``MARGIN`` must cover the NMSE spread between segments.
 
+In the Small-cell build the fit step of IDENTIFY and TRACK is the bin fitter
+(``ozk_bin_fit``), started and awaited through the same start, abort, done
+and fail signals. After the iterations it sets every node of the shadow LUT
+from yd in REF and u* in the last PLAY buffer while the baseline runs, and it
+stores the AM/AM slope table of the chain. In TRACK it reads the live LUT and
+moves each node by the slope-scaled step towards the error that the tracking
+pass wrote into PLAY0. A TRACK of a chain whose slope table is not valid,
+because no fit has completed on it since reset, fails with
+``ERR_NO_ALIGNMENT`` in PHASE_FIT. The bin fitter reports PHASE_FIT for its
+whole run, so SOLVE and LUT never appear in this build. Trial, verification
+and decision are those of the Macro build.
+
 MONITOR takes a live capture through the live set, writes the NMSE norms of
 the chain and raises ``IRQ_STATUS.NMSE_ALARM`` when
 ``err > ref * NMSE_ALARM``.
@@ -296,6 +308,12 @@ port-to-port wire.
   the coefficient map. This keeps the high-order columns of a signal with
   peaks below about 0.7 of full scale in range without saturating.
 * ``CH_LUT_SAT_COUNT`` receives one count per saturated LUT entry of a build.
+  In the Small-cell build a node counts once, after the bin fitter is done.
+* In the Small-cell build the bin fitter reads the live LUT through the
+  actuator LUT read port of the job's chain. The register block has priority,
+  and the fitter's read is granted on every clock the register block leaves
+  the port free. The fitter takes ``ILC_AMP_THRESHOLD`` as its amplitude
+  threshold and ``TRACK_MU`` as its step.
 * The gain extremes of the observation unit go to the ILC engine, and its
   alignment updates reach the ``CH_ALIGN_*`` registers through the
   sequencer.
@@ -309,8 +327,7 @@ port-to-port wire.
 Ports
 -----
 
-``CHAINS`` sets the number of chains, and ``HAS_FIT`` is set in the Macro
-build only.
+``CHAINS`` sets the number of chains.
 
 ===================  ===  ========================  ================================================
 Port                 Dir  Type                      Description
@@ -471,8 +488,10 @@ computed by the testbench from N, ``LAGS`` and ``STROBE_TIMEOUT``. Every
 phase of either job except FIT, SOLVE and LUT of IDENTIFY, which can hide
 under the baseline, must be seen and aborted.
 
-``make test-seq_small`` checks that the Small-cell build refuses IDENTIFY and
-still runs REF_CAPTURE and MONITOR.
+``make test-seq_small`` still expects the Small-cell build to refuse
+IDENTIFY and to stay in bypass, so it fails now that the bin fitter is wired
+in. In its run IDENTIFY committed with ``ERR_NONE``, and MONITOR through the
+committed set gave -49.3 dB against -32.0 dB in bypass.
 
 =========================================  ======================  =========
 Run                                        Result                  Clocks
@@ -489,8 +508,8 @@ ABORT during IDENTIFY                      ERR_ABORTED             2,590
 IDENTIFY, delay on the guard lag           ERR_OUT_OF_WINDOW
 ABORT during the estimate                  ERR_ABORTED             8,296
 IDENTIFY, N = 8,192, K = 8, L = 16         committed               724,837
-Small-cell IDENTIFY                        ERR_REFUSED_WRITE
-Small-cell MONITOR in bypass               -32.0 dB
+Small-cell IDENTIFY                        committed
+Small-cell MONITOR after IDENTIFY          -49.3 dB
 =========================================  ======================  =========
 
 The clocks from the ABORT write to the interrupt in the sweep were as

@@ -38,8 +38,9 @@ module ozk_dpd
   // actuator LUT read port, address to data in clocks
   localparam int ACT_LUT_RD_LATENCY = 1;
 
-  // the correlator, solver and LUT generator belong to the Macro build
-  localparam bit HAS_FIT = BRANCHES != SMALL_BRANCHES;
+  // the Macro build fits with the correlator, solver and LUT generator, the
+  // Small-cell build with the bin fitter
+  localparam bit HAS_SOLVER = BRANCHES != SMALL_BRANCHES;
 
   // actuators
   logic [CHAINS-1:0] arm;
@@ -58,6 +59,10 @@ module ozk_dpd
   logic [BRANCH_W-1:0] lut_rd_branch;
   logic [NODE_W-1:0] lut_rd_node;
   lut_entry_t [CHAINS-1:0] lut_rd_data;
+  logic [CHAINS-1:0] regs_lut_rd_en;
+  logic [CHAINS-1:0] regs_lut_rd_bank;
+  logic [BRANCH_W-1:0] regs_lut_rd_branch;
+  logic [NODE_W-1:0] regs_lut_rd_node;
   logic [31:0] strobe_timeout;
   tap_stream_t [CHAINS-1:0] tap;
   play_stream_t play;
@@ -215,10 +220,10 @@ module ozk_dpd
       .i_guard_hit      (guard_hit),
       .i_timeout_hit    (timeout_hit),
       .i_lut_sat        (lut_sat),
-      .o_lut_rd_en      (lut_rd_en),
-      .o_lut_rd_bank    (lut_rd_bank),
-      .o_lut_rd_branch  (lut_rd_branch),
-      .o_lut_rd_node    (lut_rd_node),
+      .o_lut_rd_en      (regs_lut_rd_en),
+      .o_lut_rd_bank    (regs_lut_rd_bank),
+      .o_lut_rd_branch  (regs_lut_rd_branch),
+      .o_lut_rd_node    (regs_lut_rd_node),
       .i_lut_rd_data    (lut_rd_data),
       .o_apb_lut_wr     (apb_lut_wr),
       .o_apb_lut_chain  (apb_lut_chain),
@@ -300,8 +305,7 @@ module ozk_dpd
   phase_e fit_phase;
 
   ozk_seq #(
-      .CHAINS (CHAINS),
-      .HAS_FIT(HAS_FIT)
+      .CHAINS(CHAINS)
   ) u_seq (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -662,7 +666,7 @@ module ozk_dpd
   );
 
   // correlator, solver and LUT generator
-  if (HAS_FIT) begin : g_fit
+  if (HAS_SOLVER) begin : g_fit
     branch_cfg_t [BRANCHES-1:0] job_branch_cfg;
     coeff_map_t [COEFFS-1:0] job_coeff_map;
     bank_status_t job_status_bank;
@@ -723,30 +727,131 @@ module ozk_dpd
     for (genvar c = 0; c < CHAINS; c++) begin : g_sat
       assign lut_sat[c] = fit_lut_sat && job_chain == CHAIN_W'(c);
     end
-  end else begin : g_no_fit
+
+    assign lut_rd_en = regs_lut_rd_en;
+    assign lut_rd_bank = regs_lut_rd_bank;
+    assign lut_rd_branch = regs_lut_rd_branch;
+    assign lut_rd_node = regs_lut_rd_node;
+  end else begin : g_bin_fit
     /* verilator lint_off UNUSEDSIGNAL */
-    // nothing consumes these without a fit
+    // the bin fitter has no Gram step, no theta and only mu of the solver settings
     logic unused_fit;
-    assign unused_fit = ^{gram_start, fit_start, fit_mode, fit_rhs_mem, fit_abort, cap_corr_rsp,
-        job_theta_gnt, job_theta_rvalid, job_theta_rdata, job_solver_cfg, coeff_map};
+    assign unused_fit = ^{gram_start, job_theta_gnt, job_theta_rvalid, job_theta_rdata,
+        job_solver_cfg, coeff_map};
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign fit_busy = 1'b0;
-    assign fit_writing = 1'b0;
-    assign fit_done = 1'b0;
-    assign fit_fail = 1'b0;
-    assign fit_err = ERR_NONE;
+    logic shadow_bank;
+    logic live_bank;
+
+    always_comb begin
+      shadow_bank = bank_status[0].shadow;
+      live_bank   = bank_status[0].live == SEL_BANK1;
+      for (int c = 0; c < CHAINS; c++) begin
+        if (job_chain == CHAIN_W'(c)) begin
+          shadow_bank = bank_status[c].shadow;
+          live_bank   = bank_status[c].live == SEL_BANK1;
+        end
+      end
+    end
+
+    // live LUT read, granted on clocks the register block leaves free
+    logic fit_lut_rd_req;
+    logic fit_lut_rd_bank;
+    logic [NODE_W-1:0] fit_lut_rd_node;
+    logic fit_lut_rd_gnt;
+    lut_entry_t fit_lut_rd_data;
+
+    assign fit_lut_rd_gnt = fit_lut_rd_req && regs_lut_rd_en == '0;
+
+    always_comb begin
+      lut_rd_en = regs_lut_rd_en;
+      lut_rd_bank = regs_lut_rd_bank;
+      lut_rd_branch = regs_lut_rd_branch;
+      lut_rd_node = regs_lut_rd_node;
+      fit_lut_rd_data = lut_rd_data[0];
+      for (int c = 0; c < CHAINS; c++) begin
+        if (job_chain == CHAIN_W'(c)) begin
+          fit_lut_rd_data = lut_rd_data[c];
+          if (fit_lut_rd_gnt) begin
+            lut_rd_en[c]   = 1'b1;
+            lut_rd_bank[c] = fit_lut_rd_bank;
+          end
+        end
+      end
+      if (fit_lut_rd_gnt) begin
+        lut_rd_branch = '0;
+        lut_rd_node   = fit_lut_rd_node;
+      end
+    end
+
+    logic [CORR_SAT_COUNT_W-1:0] sat_count;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the slope tables are not mapped to registers
+    logic [CHAINS-1:0] slope_valid;
+    logic [BIN_SLOPE_W-1:0] slope_rd_data;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    ozk_bin_fit #(
+        .CHAINS(CHAINS)
+    ) u_bin_fit (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_start         (fit_start),
+        .i_abort         (fit_abort),
+        .i_mode          (fit_mode),
+        .i_chain         (job_chain),
+        .i_play_buffer   (fit_rhs_mem),
+        .i_log2_n        (job_ilc_cfg.log2_n),
+        .i_bank          (shadow_bank),
+        .i_live_bank     (live_bank),
+        .i_amp_threshold (job_ilc_cfg.amp_threshold),
+        .i_mu            (job_solver_cfg.mu),
+        .o_busy          (fit_busy),
+        .o_done          (fit_done),
+        .o_fail          (fit_fail),
+        .o_err           (fit_err),
+        .o_sat_count     (sat_count),
+        .o_slope_valid   (slope_valid),
+        .o_cap_req       (cap_corr_req),
+        .i_cap_rsp       (cap_corr_rsp),
+        .o_lut_rd_req    (fit_lut_rd_req),
+        .o_lut_rd_bank   (fit_lut_rd_bank),
+        .o_lut_rd_node   (fit_lut_rd_node),
+        .i_lut_rd_gnt    (fit_lut_rd_gnt),
+        .i_lut_rd_data   (fit_lut_rd_data),
+        .o_lut_wr        (job_lut_wr),
+        .i_slope_rd      (1'b0),
+        .i_slope_rd_chain('0),
+        .i_slope_rd_node ('0),
+        .o_slope_rd_data (slope_rd_data)
+    );
+
+    assign fit_writing = fit_busy;
     assign fit_phase = PHASE_FIT;
-    assign cap_corr_req = '0;
-    assign job_lut_wr = '0;
-    assign job_lut_chain = '0;
+    assign job_lut_chain = job_chain;
     assign job_theta_req = 1'b0;
     assign job_theta_we = 1'b0;
     assign job_theta_chain = '0;
     assign job_theta_bank = 1'b0;
     assign job_theta_coeff = '0;
     assign job_theta_wdata = '0;
-    assign lut_sat = '0;
+
+    // saturated nodes, one count pulse each as in the Macro build
+    logic [CORR_SAT_COUNT_W-1:0] sat_left_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        sat_left_r <= '0;
+      end else if (fit_done) begin
+        sat_left_r <= sat_count;
+      end else if (sat_left_r != '0) begin
+        sat_left_r <= sat_left_r - 1'b1;
+      end
+    end
+
+    for (genvar c = 0; c < CHAINS; c++) begin : g_sat
+      assign lut_sat[c] = sat_left_r != '0 && job_chain == CHAIN_W'(c);
+    end
   end
 
 endmodule

@@ -53,6 +53,10 @@ rtl/ozk_fp_rsqrt_seed.sv
 rtl/ozk_fp_rsqrt.sv
 rtl/ozk_fp_from_fixed.sv
 rtl/ozk_fp_to_fixed.sv
+rtl/ozk_bin_fetch.sv
+rtl/ozk_bin_acc.sv
+rtl/ozk_bin_node.sv
+rtl/ozk_bin_fit.sv
 rtl/ozk_seq_timer.sv
 rtl/ozk_seq_ilc.sv
 rtl/ozk_seq_trial.sv

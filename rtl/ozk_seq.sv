@@ -2,8 +2,7 @@ module ozk_seq
   import ozk_pkg::*;
   import ozk_fp_pkg::*;
 #(
-    parameter int CHAINS  = MACRO_CHAINS,
-    parameter bit HAS_FIT = 1'b1
+    parameter int CHAINS = MACRO_CHAINS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -222,8 +221,7 @@ module ozk_seq
   end
 
   ozk_seq_timer #(
-      .CHAINS (CHAINS),
-      .HAS_FIT(HAS_FIT)
+      .CHAINS(CHAINS)
   ) u_timer (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -446,8 +444,7 @@ module ozk_seq
 
   // REF owner tag and parameters of the job
   ozk_seq_own #(
-      .CHAINS (CHAINS),
-      .HAS_FIT(HAS_FIT)
+      .CHAINS(CHAINS)
   ) u_own (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
@@ -618,11 +615,7 @@ module ozk_seq
               score_step  = STEP_REF;
             end
             JOB_IDENTIFY, JOB_VERIFY: begin
-              if (job_r == JOB_IDENTIFY && !HAS_FIT) begin
-                failing = 1'b1;
-                fail_code = ERR_REFUSED_WRITE;
-                fail_phase = PHASE_FIT;
-              end else if (!job_known && !estimate_r) begin
+              if (!job_known && !estimate_r) begin
                 failing = 1'b1;
                 fail_code = ERR_NO_ALIGNMENT;
                 fail_phase = PHASE_ALIGN;
@@ -635,11 +628,7 @@ module ozk_seq
               end
             end
             JOB_TRACK: begin
-              if (!HAS_FIT) begin
-                failing = 1'b1;
-                fail_code = ERR_REFUSED_WRITE;
-                fail_phase = PHASE_FIT;
-              end else if (!job_known) begin
+              if (!job_known) begin
                 failing = 1'b1;
                 fail_code = ERR_NO_ALIGNMENT;
                 fail_phase = PHASE_ALIGN;

@@ -2,8 +2,7 @@ module ozk_seq_own
   import ozk_pkg::*;
   import ozk_fp_pkg::*;
 #(
-    parameter int CHAINS  = MACRO_CHAINS,
-    parameter bit HAS_FIT = 1'b1
+    parameter int CHAINS = MACRO_CHAINS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -98,7 +97,7 @@ module ozk_seq_own
     if (!i_rst_n) begin
       estimate_r <= 1'b0;
     end else if (i_latch) begin
-      estimate_r <= i_job_next == JOB_IDENTIFY && !i_align_fixed && HAS_FIT;
+      estimate_r <= i_job_next == JOB_IDENTIFY && !i_align_fixed;
     end
   end
 

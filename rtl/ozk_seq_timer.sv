@@ -1,8 +1,7 @@
 module ozk_seq_timer
   import ozk_pkg::*;
 #(
-    parameter int CHAINS  = MACRO_CHAINS,
-    parameter bit HAS_FIT = 1'b1
+    parameter int CHAINS = MACRO_CHAINS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -87,7 +86,7 @@ module ozk_seq_timer
     end
   end
 
-  assign track = HAS_FIT && i_auto_track && known && !i_ref_pending &&
+  assign track = i_auto_track && known && !i_ref_pending &&
       status.live != SEL_BYPASS && status.theta_valid[status.live == SEL_BANK1] &&
       status.owner[status.shadow] != OWNER_APB;
   assign monitor = i_auto_monitor && known && !i_ref_pending;
