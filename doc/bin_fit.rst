@@ -319,6 +319,8 @@ tracking on a chain without slope table  ``ERR_NO_ALIGNMENT``, no write
 fit on zero REF                          ``ERR_PIVOT``, no write
 abort in the sums and in a division      no done, fail or write, idle within 45 clocks
 abort in the LUT write                   no write after idle, slope table invalid
+abort in the slope division              no done, fail or write, slope table invalid,
+                                         idle within 60 clocks
 reset in a fit, start on the next clock  64 exact
 capture memory words                     each read exactly once, grant wait at most 11
 =======================================  =============================================

@@ -544,6 +544,31 @@ module tb_bin_fit;
       errors++;
     end
 
+    // abort while a slope is divided
+    start_job(SOLVE_IDENTIFY, 0, CAP_MEM_PLAY1, MIN_LOG2_N, 1'b1, 1'b0);
+    while (!u_dut.invert_busy && clocks < JOB_LIMIT) begin
+      @(negedge clk);
+      clocks++;
+    end
+    repeat (5) @(negedge clk);
+    abort = 1'b1;
+    @(negedge clk);
+    abort  = 1'b0;
+    clocks = 0;
+    while (busy && clocks < 100) begin
+      @(negedge clk);
+      clocks++;
+      if (done || fail || lut_wr.valid) begin
+        $display("ERROR abort in slope: done, fail or write after abort");
+        errors++;
+      end
+    end
+    if (busy || clocks > ABORT_LIMIT || slope_valid != 2'b00) begin
+      $display("ERROR abort in slope: busy %0d for %0d clocks, slope valid %b", busy, clocks,
+               slope_valid);
+      errors++;
+    end
+
     if (errors == 0) begin
       $display(
           "PASS bin_fit_unit fit %0d/64 nodes exact (%0d filled, %0d saturated), slope %0d/64, track %0d/64 (%0d changed, %0d saturated), rerun %0d/64, fit N=8192 %0d clocks (%0d stalled), track N=%0d %0d clocks (%0d stalled), %0d grants, worst grant wait %0d, abort drain %0d clocks",
