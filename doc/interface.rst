@@ -201,9 +201,10 @@ Both builds run the same jobs with the same steps, checks and results. In the
 Small-cell build the fit of IDENTIFY and TRACK is made by the bin fitter in
 place of the correlator, solver and LUT generator, and it shows only the
 phase FIT. ``SOLVER_*`` other than ``TRACK_MU`` and the coefficient map have
-no effect there. A TRACK of a chain with no completed fit since reset ends
-with ``ERR_NO_ALIGNMENT`` in phase FIT, because the slope table that its
-update needs is written by the fit.
+no effect there. The slope table that the TRACK update needs is written by
+the fit of IDENTIFY. A TRACK of a chain whose table is not valid, because an
+IDENTIFY was aborted while its fit wrote the table, ends with
+``ERR_NO_ALIGNMENT`` in phase FIT.
 
 Abort
 ~~~~~
