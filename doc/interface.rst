@@ -202,9 +202,10 @@ Small-cell build the fit of IDENTIFY and TRACK is made by the bin fitter in
 place of the correlator, solver and LUT generator, and it shows only the
 phase FIT. ``SOLVER_*`` other than ``TRACK_MU`` and the coefficient map have
 no effect there. The slope table that the TRACK update needs is written by
-the fit of IDENTIFY. A TRACK of a chain whose table is not valid, because an
-IDENTIFY was aborted while its fit wrote the table, ends with
-``ERR_NO_ALIGNMENT`` in phase FIT.
+the fit of IDENTIFY. Unlike a solve or LUT build, the bin fitter is stopped
+by an ABORT or a failure at once and is idle within 60 clocks. A TRACK of a
+chain whose table is not valid, because an IDENTIFY ended while its fit wrote
+the table, ends with ``ERR_NO_ALIGNMENT`` in phase FIT.
 
 Abort
 ~~~~~

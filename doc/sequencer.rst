@@ -191,7 +191,7 @@ from yd in REF and u* in the last PLAY buffer while the baseline runs, and it
 stores the AM/AM slope table of the chain. In TRACK it reads the live LUT and
 moves each node by the slope-scaled step towards the error that the tracking
 pass wrote into PLAY0. A TRACK of a chain whose slope table is not valid,
-because an IDENTIFY was aborted while its fit wrote the table, fails with
+because an IDENTIFY ended while its fit wrote the table, fails with
 ``ERR_NO_ALIGNMENT`` in PHASE_FIT. The bin fitter reports PHASE_FIT for its
 whole run, so SOLVE and LUT never appear in this build. Trial, verification
 and decision are those of the Macro build.
