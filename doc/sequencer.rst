@@ -193,7 +193,8 @@ moves each node by the slope-scaled step towards the error that the tracking
 pass wrote into PLAY0. A TRACK of a chain whose slope table is not valid,
 because an IDENTIFY ended while its fit wrote the table, fails with
 ``ERR_NO_ALIGNMENT`` in PHASE_FIT. The bin fitter reports PHASE_FIT for its
-whole run, so SOLVE and LUT never appear in this build. Trial, verification
+whole run, so SOLVE and LUT never appear in this build. An unwind stops it
+at once instead of letting it finish. Trial, verification
 and decision are those of the Macro build.
 
 MONITOR takes a live capture through the live set, writes the NMSE norms of
