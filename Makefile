@@ -23,6 +23,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -O3 --x-assign unique --x-init
   --threads 1 -j $(JOBS) -CFLAGS -O2
 
 TESTS :=
+TEST_FIRST :=
 include $(sort $(wildcard dv/mk/*.mk))
 
 .PHONY: all lint test elab synth pnr flow-setup mutants model clean \
@@ -31,7 +32,7 @@ include $(sort $(wildcard dv/mk/*.mk))
 all: lint test elab
 
 test:
-	@$(PYTHON) scripts/run_tests.py --make "$(MAKE)" $(TESTS)
+	@$(PYTHON) scripts/run_tests.py --make "$(MAKE)" --first "$(TEST_FIRST)" $(TESTS)
 
 # lint
 LINT_VERILATOR_FLAGS := --lint-only -Wall

@@ -417,42 +417,47 @@ top_plant          Traffic in bypass into the plant, with a thermal step and a
 Every test except ``top_reset_random`` starts with all registers at zero
 (``+verilator+rand+reset+0``), so that a fault seen only from a random state
 does not hide the other results. ``top_reset_random`` runs ``top_reset``
-from random register contents (``+verilator+rand+reset+2``). ``+APB_TRACE`` prints every APB transfer. The Small-cell top is
-built by ``make build/top_tb/small/Vozk_tb_top`` and runs the same tests as
-``test-top_small_bypass``, ``test-top_small_peak_limit`` and
-``test-top_small_regs``, which are not part of ``make test``.
+from random register contents (``+verilator+rand+reset+2``). ``+APB_TRACE``
+prints every APB transfer. The Small-cell build runs ``top_bypass``,
+``top_peak_limit`` and ``top_regs`` as ``top_small_bypass``,
+``top_small_peak_limit`` and ``top_small_regs``, which are part of ``make
+test``. The identification tests are compiled out of it.
 
 Results
 ~~~~~~~
 
-=================  ==========================================================
-Test               Measured on the Macro build
-=================  ==========================================================
-top_bypass         latency 28 clocks in all four chains, 21,620 valid pairs
-                   equal to their input
-top_peak_limit     22,055 pairs at a steady limit and 177 next to a change
-                   equal to the limiter reference, 23,080 limited samples at
-                   least 98% of the limit, guard counts 10, 5, 0 and 7 as
-                   predicted, explained by the limiter input 8 clocks and the
-                   guard 2 or 3 clocks before the output
-top_regs           95 register words at their reset values without wait
-                   states, 51 read-write registers written and read back, 38
-                   unmapped addresses, log overflow and its interrupt
-top_plant          PA outputs equal to 1.4e-15 of their RMS, all 11,008 ORx
-                   codes equal, interpolator -68.8 dB against an ideal delay,
-                   noise 0.08 dB from the programmed SNR, 35 samples over range
-top_reset          fails, ``o_dac_valid`` is high in the first clock of each
-                   reset
-top_reset_random   fails as ``top_reset``, and earlier on an RTL assertion
-                   that fires on random register contents in the first clock
-                   of the power-on reset
-=================  ==========================================================
+=====================  ======================================================
+Test                   Measured
+=====================  ======================================================
+top_bypass             latency 28 clocks in all four chains, 21,620 valid
+                       pairs equal to their input
+top_peak_limit         22,055 pairs at a steady limit and 177 next to a
+                       change equal to the limiter reference, 23,080 limited
+                       samples at least 98% of the limit, guard counts 10, 5,
+                       0 and 7 as predicted
+top_regs               96 registers at their reset values without wait
+                       states, 52 written and read back with ``PSTRB``, 37
+                       unmapped addresses, log overflow and its interrupt
+top_plant              PA outputs equal to 1.4e-15 of their RMS, all 11,008
+                       ORx codes equal, interpolator -68.8 dB against an
+                       ideal delay, noise 0.08 dB from the programmed SNR, 35
+                       samples over range
+top_reset              2 resets in traffic, 192 register reads at reset
+                       values, 2,632 pairs exact after the resets, first
+                       access in the first clock out of reset, no reset clock
+                       with ``o_dac_valid`` or ``PREADY`` high
+top_reset_random       as ``top_reset``
+top_small_bypass       latency 28 clocks in both chains, 12,000 valid pairs
+                       equal to their input
+top_small_peak_limit   11,024 pairs at a steady limit and 116 next to a
+                       change equal to the limiter reference, 10,823 limited
+                       samples at least 98% of the limit, guard counts 8 and
+                       4 as predicted
+top_small_regs         64 registers at their reset values, 37 written and
+                       read back, 27 unmapped addresses, log overflow
+=====================  ======================================================
 
-Two internal assertions of the RTL also stop runs: one in the actuator during
-a reset in traffic (``top_reset``), and one in the ORx steering when
-``CAP_CTRL.ORX_SELECT`` is written with no job running (``top_regs`` and
-``top_plant``). The figures above were taken with assertions disabled at run
-time for those runs.
+All runs have the RTL assertions enabled.
 
 Plant models
 ------------

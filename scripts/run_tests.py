@@ -12,6 +12,8 @@ parser.add_argument("--make", default="make")
 parser.add_argument("--known", default="dv/tests/known_failures.txt")
 parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
 parser.add_argument("--log", default="build/logs/test.log")
+parser.add_argument("--first", default="", help="targets to start ahead of the tests, such as shared builds")
+parser.add_argument("--first-jobs", type=int, default=0, help="compile jobs of each --first target")
 parser.add_argument("tests", nargs="*")
 args = parser.parse_args()
 
@@ -27,10 +29,15 @@ if not args.tests:
     print("no tests registered")
     sys.exit(1)
 
-# each test's own build runs two compile jobs, so the machine is filled by the test jobs
+# Each test's own build runs two compile jobs, so the machine is filled by the
+# test jobs. The shared builds go first on the command line, because make
+# starts goals in order and a dozen tests wait for each of them.
 os.makedirs(os.path.dirname(args.log), exist_ok=True)
+first = args.first.split()
+first_jobs = args.first_jobs or max(2, args.jobs)
 command = args.make.split() + ["--no-print-directory", "-k", f"-j{args.jobs}", "--output-sync=target",
-                               "JOBS=2"] + [f"test-{name}" for name in args.tests]
+                               "JOBS=2", f"FIRST_JOBS={first_jobs}"] + first + \
+    [f"test-{name}" for name in args.tests]
 start = time.time()
 with open(args.log, "w") as handle:
     rc = subprocess.call(command, stdout=handle, stderr=subprocess.STDOUT)
@@ -54,6 +61,11 @@ for name in args.tests:
     else:
         failed.append(name)
         print(f"FAIL {name}")
+
+for target in first:
+    if re.search(rf"\[[^\]]*{re.escape(target)}\] Error", text):
+        print(f"FAIL build of {target}")
+        failed.append(target)
 
 if rc != 0 and not failed and not known_failed:
     failed.append("make")

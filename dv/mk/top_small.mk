@@ -1,5 +1,7 @@
 # the top-level tests that also run on the Small-cell build
 
+TESTS += top_small_bypass top_small_peak_limit top_small_regs
+
 .PHONY: test-top_small_bypass test-top_small_peak_limit test-top_small_regs
 test-top_small_bypass: $(TOP_TB_SMALL) $(TOP_TB_DIR)/nr_100.hex $(TOP_TB_DIR)/nr_2x100.hex
 	$(call top_tb_run,top_small_bypass,$(TOP_TB_SMALL),+TEST=bypass +NAME=top_small_bypass $(TOP_TB_RUN_FLAGS) \
