@@ -720,3 +720,52 @@ captures with the Farrow taps of the observation unit. With its own
 least-squares filter instead, it put the candidate NMSE 0.10 dB away from
 the register in both laws (-48.98 dB against -48.88 dB for the linear law).
 ``identify_abort`` fails in its ownership sequence (see the known issues).
+
+Test runner
+-----------
+
+``make test`` hands every name in ``TESTS`` to ``scripts/run_tests.py``. It
+runs one make with all the test targets (``-k``, ``--output-sync=target``
+and ``-j`` of half the cores) and prints one verdict per test and the
+summary line of every run. Each unit build compiles with two jobs
+(``JOBS=2``). The two harness builds are listed in ``TEST_FIRST`` and are
+placed ahead of the tests on the make command line, because make starts
+goals in order and every top-level test waits for one of them. They compile
+with ``FIRST_JOBS`` jobs (half the cores, at least two) and at -O1.
+
+A failing test listed in ``dv/tests/known_failures.txt`` is reported as
+``KNOWN-FAIL`` and does not fail ``make test``. A listed test that passes is
+reported, so that its entry can be removed. A failed harness build fails
+``make test`` even where no test reports it. ``.ci/run`` runs ``make lint``
+and ``make elab`` in the background during ``make test``, and ``make
+mutants`` after it.
+
+Run times
+~~~~~~~~~
+
+The times below were taken on the shared 8-core development machine, with
+two compile jobs per build and a load average between 7 and 30 from other
+work, so wall times are high and vary by up to a factor of two between
+runs. CPU times vary less.
+
+==========================================  ===============  ===============
+Step                                        Wall time        CPU time
+==========================================  ===============  ===============
+Macro harness build at -O2                  292 s            367 s
+Macro harness build at -O1                  364 s            237 s
+Small-cell harness build at -O2             116 s            117 s
+Former top-level harness build (-O2)        133 s            183 s
+Former identification harness build (-O2)   288 s            350 s
+identify_clocks run at -O2 and -O1          134 s and 147 s  38 s and 43 s
+Other identification runs, with scoring     7 to 52 s
+Top-level runs of either build              at most 4 s
+All 18 top-level tests with both harness    588 s            575 s
+builds, two jobs (``run_tests.py``)
+==========================================  ===============  ===============
+
+The largest function of the Macro harness is the test coroutine of
+``identify_abort`` at about 40,000 lines of C++. Its file alone compiled in
+72 s at -O2, 32 s at -O1 and 9 s at -O0 on the loaded machine. Verilator
+inlines every task into the initial block that calls it, and it refuses to
+keep a task out of line when the task refers to a signal of the module
+(``IMPURE``), so the size grows with the number of calls.
