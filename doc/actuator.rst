@@ -28,8 +28,11 @@ Clock  Stage                 Work
 12     node step             ``b - a`` at 17 bits
 13     interpolation         ``(512 a + (b - a) f) >> 9``
 14     complex products      ``x_I L_I``, ``x_Q L_Q``, ``x_I L_Q``, ``x_Q L_I``
-15     complex sum           ``P_I`` and ``P_Q`` at 33 bits
-16-19  adder tree            four levels of exact pairwise adds, 34 to 37 bits
+15     complex sum           ``P_I`` and ``P_Q``, 32-bit operands and 33-bit results
+16     tree 1                two carry-save levels, 13 rows to 6
+17     tree 2                two carry-save levels, 6 rows to 3
+18     tree 3                last carry-save level, low 19 bits of the final add
+19     tree 4                high 18 bits with the carry, exact 37-bit sum
 20     output scaling        shift right by 13, ``sat16``, bypass chosen by the tag
 21     limiter squares       ``y_I^2``, ``y_Q^2`` and ``LIM^2``, with ``LIM`` sampled
 22     limiter power         ``P``, the test ``P > LIM^2`` and ``e``
@@ -42,11 +45,14 @@ Clock  Stage                 Work
 =====  ====================  =============================================================
 
 Every stage holds at most one 16x16 multiply, two chained adds of up to 32
-bits, or one add with a 2:1 mux. The complex sum and the four tree levels are
-single exact adds of 33 to 37 bits. The rounding constant 4096 enters the
-tree as a thirteenth term, which still fits in four levels, so stage 20 only
-shifts, saturates and selects. Stage 24 ends its multiply in a shifter, and
-stage 25 folds the truncation bias into its multiply and ends in a 2:1 mux.
+bits, or one add with a 2:1 mux. The adder tree keeps its rows in carry-save
+form (3:2 compressors of 37 bits, which have no carry chain) and splits the
+final 37-bit add into a 19-bit and an 18-bit half in consecutive stages, so
+no add in the tree is wider than 19 bits. The sums wrap modulo 2^37, which is exact
+because the branch sum always fits. The rounding constant 4096 enters the
+tree as a thirteenth row, so stage 20 only shifts, saturates and selects.
+Stage 24 ends its multiply in a shifter, and stage 25 folds the truncation
+bias into its multiply and ends in a 2:1 mux.
 
 Interpolation takes two multiplies per lane, one for I and one for Q. The
 step ``b - a`` is formed at 17 bits in stage 12, because the difference of two
@@ -198,7 +204,7 @@ ozk_select_ctrl     1         tag, arm, timeout, acknowledge and drain count
 ozk_cordic_mag      8         one lane's magnitude (``CORDIC_LATENCY``)
 ozk_tap_line        0         history of ``x`` and ``mag`` (window of ``TAP_SAMPLES``)
 ozk_lut_branch      6         banks, tap select, read, interpolation, complex product
-ozk_adder_tree      4         exact pipelined sum of up to 16 terms
+ozk_adder_tree      4         exact carry-save sum of 2 to 13 terms
 ozk_peak_limiter    8         limiter, guard and output register (``LIMITER_LATENCY``)
 ==================  ========  ====================================================
 
