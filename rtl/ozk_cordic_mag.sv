@@ -11,9 +11,9 @@ module ozk_cordic_mag
   localparam int ROTATION_STAGES = (CORDIC_ITERATIONS + 2) / 2;
   localparam int GAIN_W = 16;
   localparam int GAIN_SHIFT = 19;
-  localparam int GAIN_PRODUCT_W = WIDTH + GAIN_W;
+  localparam int X_W = 20;
+  localparam int GAIN_PRODUCT_W = X_W + GAIN_W;
   localparam logic [GAIN_W-1:0] GAIN = GAIN_W'(CORDIC_GAIN_INV);
-  localparam int MAG_MAX = 2 ** MAG_W - 1;
 
   if (ROTATION_STAGES + 1 != CORDIC_LATENCY) begin : g_latency_check
     $error("CORDIC stages do not match CORDIC_LATENCY");
@@ -69,14 +69,16 @@ module ozk_cordic_mag
   end
 
   // gain compensation
+  // X stays below 2^20 and mag stays near the true magnitude of at most 46,341,
+  // so the product takes 20 bits of X and the clamp to 65535 is left out.
   logic [GAIN_PRODUCT_W-1:0] product;
   logic [GAIN_PRODUCT_W-GAIN_SHIFT-1:0] scaled;
 
-  assign product = GAIN_PRODUCT_W'(unsigned'(stage_r[ROTATION_STAGES-1].x)) * GAIN_PRODUCT_W'(GAIN);
-  assign scaled = (GAIN_PRODUCT_W - GAIN_SHIFT)'(product >> GAIN_SHIFT);
+  assign product = GAIN_PRODUCT_W'(stage_r[ROTATION_STAGES-1].x[X_W-1:0]) * GAIN_PRODUCT_W'(GAIN);
+  assign scaled  = (GAIN_PRODUCT_W - GAIN_SHIFT)'(product >> GAIN_SHIFT);
 
   always_ff @(posedge i_clk) begin
-    o_mag <= (32'(scaled) > MAG_MAX) ? mag_t'(MAG_MAX) : scaled[MAG_W-1:0];
+    o_mag <= scaled[MAG_W-1:0];
   end
 
 `ifndef SYNTHESIS
@@ -94,6 +96,14 @@ module ozk_cordic_mag
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       filled_r[stage] |-> stage_r[stage].x >= 0);
   end
+
+  a_gain_operand_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    filled_r[ROTATION_STAGES-1] |-> stage_r[ROTATION_STAGES-1].x < 2 ** X_W);
+
+  a_mag_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    filled_r[ROTATION_STAGES-1] |-> scaled[GAIN_PRODUCT_W-GAIN_SHIFT-1:MAG_W] == '0);
 `endif
 
 endmodule
