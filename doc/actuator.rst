@@ -22,7 +22,7 @@ Clock  Stage                 Work
 1      input                 source select, invalid pair zeroed, frame strobe, selection tag
 2      magnitude 1           ``|I| << 3`` and ``|Q| << 3``, CORDIC iteration 0
 3-8    magnitude 2-7         CORDIC iterations 1 to 12, two per clock
-9      magnitude 8           gain multiply of 20 bits of ``X`` by 39797, shift by 19
+9      magnitude 8           gain multiply of ``X`` by 39797, shift by 19
 10     tap select            ``x(n - m)`` and ``mag(n - m - g)`` per branch and lane, node index and fraction
 11     LUT read              nodes ``idx`` and ``idx + 1`` from the even and odd arrays of the tagged bank
 12     node step             ``b - a`` at 17 bits
@@ -63,11 +63,12 @@ than a 16x16 multiply. The result after the shift by 9 equals
 between ``a`` and ``b``. For ``idx >= 63`` the node is 63 and ``f`` is forced
 to zero.
 
-The clamp of ``mag`` to 65535 is not built, because it can never act. For
-any 16-bit sample the CORDIC ``X`` stays below 2^20 and ``mag`` stays near the
-true magnitude, whose largest value is 46,341 (the reference model gives at
-most 46,340 at the corners of the input range). Stage 9 is therefore a single
-constant multiply, and assertions check both bounds.
+The CORDIC works on 21-bit signed ``X`` and ``Y``. For any 16-bit sample both
+stay below 2^20 in magnitude (610,499 is the largest value over the corners
+of the input range), and ``mag`` stays near the true magnitude, whose largest
+value is 46,341. The clamp of ``mag`` to 65535 can therefore never act and is
+not built, so stage 9 is a single constant multiply. Assertions check that
+``X`` never reaches its sign bit and that ``mag`` fits 16 bits.
 
 The scale ``(LIM * R << e) >> 16`` is formed as ``(LIM * R) >> (16 - e)``,
 which is the same integer because ``e`` is at most 15. The truncation toward

@@ -7,11 +7,11 @@ module ozk_cordic_mag
     output mag_t o_mag
 );
 
-  localparam int WIDTH = SAMPLE_W + CORDIC_GUARD + 3;
+  localparam int WIDTH = SAMPLE_W + CORDIC_GUARD + 2;
   localparam int ROTATION_STAGES = (CORDIC_ITERATIONS + 2) / 2;
   localparam int GAIN_W = 16;
   localparam int GAIN_SHIFT = 19;
-  localparam int X_W = 20;
+  localparam int X_W = WIDTH - 1;
   localparam int GAIN_PRODUCT_W = X_W + GAIN_W;
   localparam logic [GAIN_W-1:0] GAIN = GAIN_W'(CORDIC_GAIN_INV);
 
@@ -69,8 +69,8 @@ module ozk_cordic_mag
   end
 
   // gain compensation
-  // X stays below 2^20 and mag stays near the true magnitude of at most 46,341,
-  // so the product takes 20 bits of X and the clamp to 65535 is left out.
+  // X and Y stay below 2^20 in magnitude, and mag stays near the true magnitude
+  // of at most 46,341, so the clamp to 65535 is left out.
   logic [GAIN_PRODUCT_W-1:0] product;
   logic [GAIN_PRODUCT_W-GAIN_SHIFT-1:0] scaled;
 
@@ -96,10 +96,6 @@ module ozk_cordic_mag
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       filled_r[stage] |-> stage_r[stage].x >= 0);
   end
-
-  a_gain_operand_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    filled_r[ROTATION_STAGES-1] |-> stage_r[ROTATION_STAGES-1].x < 2 ** X_W);
 
   a_mag_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -101,12 +101,10 @@ module ozk_lut_branch
   end
 
   // lane 1 is sample n, lane 0 sits one sample deeper in the window
-  sel_e     tag_r;
   iq_t      x_r      [LANES];
   address_t address_r[LANES];
 
   always_ff @(posedge i_clk) begin
-    tag_r <= i_tag;
     for (int lane = 0; lane < LANES; lane++) begin
       x_r[lane]       <= x_padded[x_tap+TAP_INDEX_W'(1-lane)];
       address_r[lane] <= node_address(mag_padded[mag_tap+TAP_INDEX_W'(1-lane)]);
@@ -120,7 +118,7 @@ module ozk_lut_branch
   logic [LUT_FRAC_W-1:0] fraction_r[LANES];
   iq_t x_read_r[LANES];
 
-  assign read_bank = (tag_r == SEL_BANK1);
+  assign read_bank = (i_tag == SEL_BANK1);
 
   lut_entry_t even_value[LANES];
   lut_entry_t odd_value [LANES];
@@ -205,7 +203,7 @@ module ozk_lut_branch
 
 `ifndef SYNTHESIS
   a_no_write_to_read_bank :
-  assert property (@(posedge i_clk) i_wr_en && tag_r != SEL_BYPASS |-> i_wr_bank != read_bank);
+  assert property (@(posedge i_clk) i_wr_en && i_tag != SEL_BYPASS |-> i_wr_bank != read_bank);
 `endif
 
 endmodule
