@@ -79,7 +79,9 @@ Tap line
 ~~~~~~~~
 
 The tap line sits after stage 9, where ``x`` and ``mag`` of a pair first
-exist together. It holds the current pair and 15 older samples of each, which is
+exist together. Its history also serves the bypass path, which copies the
+deepest full pair of the window (stage 16) through stages 17 to 19 instead
+of carrying every pair in a chain of its own. It holds the current pair and 15 older samples of each, which is
 enough for ``m + g <= 15`` in lane 0 (lane 1 of a pair is sample ``n`` and
 lane 0 is ``n - 1``). A pair that is not valid enters the line as zeros, and
 the line is cleared by reset. Pairs that were in the magnitude stages when

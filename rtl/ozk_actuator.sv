@@ -44,6 +44,8 @@ module ozk_actuator
   localparam int TREE_TERMS = BRANCHES + 1;
   localparam int SUM_W = PRODUCT_W + TREE_LEVELS;
   localparam int WINDOW_STAGE = 1 + CORDIC_LATENCY;
+  localparam int DEEPEST_PAIR = (TAP_SAMPLES - 2) / 2;
+  localparam int HISTORY_STAGE = WINDOW_STAGE + DEEPEST_PAIR;
   localparam int ROUND_STAGE = WINDOW_STAGE + BRANCH_LATENCY + TREE_LEVELS + 1;
   localparam logic signed [PRODUCT_W-1:0] ROUND_TERM = PRODUCT_W'(1 << (LUT_FRAC_BITS - 1));
   localparam int SAMPLE_MAX = 2 ** (SAMPLE_W - 1) - 1;
@@ -95,7 +97,7 @@ module ozk_actuator
   // pair pipeline, index is the stage number
   logic  valid_r  [  1:ROUND_STAGE];
   sel_e  tag_r    [2:ROUND_STAGE-1];
-  pair_t x_r      [1:ROUND_STAGE-1];
+  pair_t x_r      [ 1:WINDOW_STAGE];
   logic  strobe_r;
 
   always_ff @(posedge i_clk) begin
@@ -114,7 +116,7 @@ module ozk_actuator
 
   always_ff @(posedge i_clk) begin
     x_r[1] <= (in_valid && i_rst_n) ? in_pair : '0;
-    for (int stage = 2; stage < ROUND_STAGE; stage++) x_r[stage] <= x_r[stage-1];
+    for (int stage = 2; stage <= WINDOW_STAGE; stage++) x_r[stage] <= x_r[stage-1];
   end
 
   assign o_tap = '{valid: valid_r[1], slot: strobe_r, pair: x_r[1]};
@@ -144,6 +146,18 @@ module ozk_actuator
       .o_x    (window_x),
       .o_mag  (window_mag)
   );
+
+  // bypass pairs
+  // The tap line history already holds the pairs of the stages after the
+  // window, so the bypass copy resumes from its deepest full pair.
+  pair_t bypass_r[HISTORY_STAGE+1:ROUND_STAGE-1];
+
+  always_ff @(posedge i_clk) begin
+    bypass_r[HISTORY_STAGE+1] <= {window_x[2*DEEPEST_PAIR], window_x[2*DEEPEST_PAIR+1]};
+    for (int stage = HISTORY_STAGE + 2; stage < ROUND_STAGE; stage++) begin
+      bypass_r[stage] <= bypass_r[stage-1];
+    end
+  end
 
   // branches
   logic signed [PRODUCT_W-1:0] product_i[BRANCHES][LANES];
@@ -231,7 +245,7 @@ module ozk_actuator
   end
 
   always_ff @(posedge i_clk) begin
-    y_r <= (tag_r[ROUND_STAGE-1] == SEL_BYPASS) ? x_r[ROUND_STAGE-1] : dpd_pair;
+    y_r <= (tag_r[ROUND_STAGE-1] == SEL_BYPASS) ? bypass_r[ROUND_STAGE-1] : dpd_pair;
   end
 
   // peak limiter and output register
