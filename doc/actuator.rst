@@ -44,15 +44,20 @@ Clock  Stage                 Work
 28     output                clamp to ``[-Q, Q]``, zero when not valid, guard pulse
 =====  ====================  =============================================================
 
-Every stage holds at most one 16x16 multiply, two chained adds of up to 32
-bits, or one add with a 2:1 mux. The adder tree keeps its rows in carry-save
-form (3:2 compressors of 37 bits, which have no carry chain) and splits the
-final 37-bit add into a 19-bit and an 18-bit half in consecutive stages, so
-no add in the tree is wider than 19 bits. The sums wrap modulo 2^37, which is exact
-because the branch sum always fits. The rounding constant 4096 enters the
-tree as a thirteenth row, so stage 20 only shifts, saturates and selects.
-Stage 24 ends its multiply in a shifter, and stage 25 folds the truncation
-bias into its multiply and ends in a 2:1 mux.
+A stage may hold one 16x16 multiply, two chained adds of up to 32 bits, or
+one 32-bit add with a 2:1 mux. Stage 15 adds two 32-bit products, a 32-bit
+add whose carry out is the 33rd bit. The adder tree keeps its rows in
+carry-save form (3:2 compressors, which have no carry chain) and splits the
+final 37-bit add into a 19-bit half in stage 18 and an 18-bit half in stage
+19, so no add in the tree is wider than 19 bits. The sums wrap modulo 2^37,
+which is exact because the branch sum always fits. The rounding constant 4096
+enters the tree as a thirteenth row, so stage 20 only shifts, saturates and
+selects.
+
+Two limiter stages go beyond the rule. Stage 24 ends its 16x17 multiply in a
+right shift by 1 to 16 places, and stage 25 folds the truncation bias into its
+multiply and ends in a 2:1 mux. Both are covered by the worst slack of the
+actuator given under Timing.
 
 Interpolation takes two multiplies per lane, one for I and one for Q. The
 step ``b - a`` is formed at 17 bits in stage 12, because the difference of two
@@ -79,15 +84,17 @@ Tap line
 ~~~~~~~~
 
 The tap line sits after stage 9, where ``x`` and ``mag`` of a pair first
-exist together. Its history also serves the bypass path, which copies the
-deepest full pair of the window (stage 16) through stages 17 to 19 instead
-of carrying every pair in a chain of its own. It holds the current pair and 15 older samples of each, which is
-enough for ``m + g <= 15`` in lane 0 (lane 1 of a pair is sample ``n`` and
+exist together. It holds the current pair and 15 older samples of each, which
+is enough for ``m + g <= 15`` in lane 0 (lane 1 of a pair is sample ``n`` and
 lane 0 is ``n - 1``). A pair that is not valid enters the line as zeros, and
 the line is cleared by reset. Pairs that were in the magnitude stages when
 reset was asserted are marked not valid, so they also enter as zeros and the
 first output pairs after reset are exact. A delay plus lag above 15 is held
 at tap 15, but the register block must never program one.
+
+The bypass path reads the same history. The deepest full pair of the window
+is the pair of stage 16, and only stages 17 to 19 of the bypass copy have
+registers of their own.
 
 Selection
 ---------
