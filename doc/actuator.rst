@@ -253,19 +253,19 @@ The constraint is a 3.255 ns clock with input and output delays of 20% of the
 period (maximum) and 50 ps (minimum) on every port. Synthesis is hierarchical
 and uses the flow's short mapping script, because a flat netlist of twelve
 branches (about 600,000 generic gates before mapping) does not map in
-reasonable time. A full-size run still takes over an hour.
+reasonable time. A full-size run takes about 50 minutes, of which the netlist
+takes about 16 and the rest goes to the flow's post-synthesis reports.
 
 =========  ==============  ========  ================  ===========  ==============  ===============
 Branches   Mapping         Cells     Area (um^2)       Worst slack  Minimum period  Worst path
 =========  ==============  ========  ================  ===========  ==============  ===============
-12         short (area)    972,538   114,560           +1,627.5 ps  1,627.5 ps      ``i_peak_limit``
-1          full (speed)    112,680   14,247            +1,284.8 ps  1,970.2 ps      ``i_peak_limit``
+12         short (area)    892,630   105,712           +1,628.9 ps  1,626.1 ps      ``i_peak_limit``
 =========  ==============  ========  ================  ===========  ==============  ===============
 
 The figures are post-synthesis at the slow corner, before placement, and
-include the input delay. In both runs the worst path starts at the limit port
-and ends after the ``LIM^2`` multiply of stage 21. Every stage closes with more than
-1.2 ns to spare, so placement wiring is not expected to break timing. One
-branch is about 74,000 cells, of which 4,096 flip-flops hold its two banks,
-so the LUT storage and its read multiplexers dominate the area. The actuator
-has not been placed or routed.
+include the input delay. The worst path starts at the limit port and ends
+after the ``LIM^2`` multiply of stage 21, so every register-to-register stage
+closes with more than 1.6 ns to spare and placement wiring is not expected to
+break timing. A single-branch run has not been repeated on this RTL. The cells
+of each submodule are listed in the sign-off document under "Actuator". The
+actuator has not been placed or routed.

@@ -210,6 +210,102 @@ fails if a report or section is missing or the slack is negative.
 negative setup or hold slack or any violation in the router DRC report.
 Both targets start from a clean flow folder.
 
+Actuator
+--------
+
+One ``ozk_actuator`` with 12 branches, synthesized by ``make synth``
+(``SYNTH_DESIGN=actuator``), has 892,630 cells, 66,561 of them flip-flops,
+and 105,712 um^2 of cell area. Its worst setup slack at the slow corner is
++1,628.9 ps, on the path from the ``i_peak_limit`` port into the ``LIM^2``
+multiply of the limiter. No register-to-register path is slower.
+
+.. list-table:: Cells by submodule (``make synth``)
+   :header-rows: 1
+
+   * - Submodule
+     - Instances
+     - Cells
+     - Flip-flops
+     - Area (um^2)
+   * - ``ozk_lut_branch``
+     - 12
+     - 828,114
+     - 61,680
+     - 97,495
+   * - ``ozk_peak_limiter``
+     - 1
+     - 32,365
+     - 1,023
+     - 3,745
+   * - ``ozk_cordic_mag``
+     - 2
+     - 18,956
+     - 564
+     - 2,075
+   * - ``ozk_adder_tree``
+     - 4
+     - 8,484
+     - 1,608
+     - 1,489
+   * - ``ozk_actuator`` (input stage, pipelines, scaling, read port)
+     - 1
+     - 2,334
+     - 921
+     - 472
+   * - ``ozk_tap_line``
+     - 1
+     - 1,723
+     - 720
+     - 355
+   * - ``ozk_select_ctrl``
+     - 1
+     - 654
+     - 45
+     - 81
+
+The branches are split further on the netlist that ``make synth`` writes
+(``1_2_yosys.v``). Every register of a branch belongs to one part, and each
+gate is counted with the first part, in the order of the table, whose
+register inputs it reaches without passing another register. The gates that
+reach only the ``o_rd_data`` port form the APB read multiplexer. This count
+is done by a netlist trace outside the make targets.
+
+.. list-table:: Cells of the 12 branches by part
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Flip-flops
+   * - LUT storage (both banks and their write enables)
+     - 165,780
+     - 49,152
+   * - pair read multiplexers (stage 11)
+     - 164,009
+     - 1,536
+   * - tap select (stage 10)
+     - 25,231
+     - 1,248
+   * - interpolation multipliers and node step (stages 12 and 13)
+     - 55,603
+     - 2,784
+   * - complex multipliers and complex sum (stages 14 and 15)
+     - 327,911
+     - 4,656
+   * - ``x`` delay registers (stages 11 to 13)
+     - 2,304
+     - 2,304
+   * - APB read multiplexer
+     - 87,276
+     - 0
+
+The interpolation with one multiply per component lowered the actuator from
+972,538 to 910,851 cells in ``make synth``. The carry-save adder trees
+(23,504 to 8,484 cells), the 21-bit CORDIC without its unreachable clamp
+(21,656 to 18,956) and the bypass copy taken from the tap line history
+(2,731 to 2,334 cells and 448 fewer flip-flops in ``ozk_actuator``) brought
+it to the figures above. Each of these was checked bit-exact by the actuator
+tests before synthesis.
+
 Continuous integration
 ----------------------
 
