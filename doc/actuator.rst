@@ -54,10 +54,12 @@ which is exact because the branch sum always fits. The rounding constant 4096
 enters the tree as a thirteenth row, so stage 20 only shifts, saturates and
 selects.
 
-Two limiter stages go beyond the rule. Stage 24 ends its 16x17 multiply in a
-right shift by 1 to 16 places, and stage 25 folds the truncation bias into its
-multiply and ends in a 2:1 mux. Both are covered by the worst slack of the
-actuator given under Timing.
+Three stages go beyond the rule. Stage 10 chains the 5-bit tap index
+arithmetic, its 32:1 multiplexers and the 7-bit node index check and 5-bit
+increment. Stage 24 ends its 16x17 multiply in a right shift by 1 to 16
+places, and stage 25 folds the truncation bias into its multiply and ends in
+a 2:1 mux. All three are covered by the worst slack of the actuator given
+under Timing.
 
 Interpolation takes two multiplies per lane, one for I and one for Q. The
 step ``b - a`` is formed at 17 bits in stage 12, because the difference of two
