@@ -255,8 +255,10 @@ The constraint is a 3.255 ns clock with input and output delays of 20% of the
 period (maximum) and 50 ps (minimum) on every port. Synthesis is hierarchical
 and uses the flow's short mapping script, because a flat netlist of twelve
 branches (about 600,000 generic gates before mapping) does not map in
-reasonable time. A full-size run takes about 50 minutes, of which the netlist
-takes about 16 and the rest goes to the flow's post-synthesis reports.
+reasonable time. A full-size run takes 30 to 50 minutes depending on the
+load of the machine, of which Yosys takes about 16. The flow's
+post-synthesis timing report takes most of the rest and peaks at about 5 GB
+of memory.
 
 =========  ==============  ========  ================  ===========  ==============  ===============
 Branches   Mapping         Cells     Area (um^2)       Worst slack  Minimum period  Worst path
