@@ -298,6 +298,64 @@ is done by a netlist trace outside the make targets.
      - 87,276
      - 0
 
+The stage delays below come from OpenSTA run by hand on the same netlist
+with the flow's constraint and the slow-corner (SS) libraries, without wire
+parasitics. Each figure is the latest data arrival at the named registers,
+clock to output included, against a 3,255 ps period. Stage 10 starts at the
+``i_branch_cfg`` port and includes its 651 ps input delay.
+
+.. list-table:: Worst arrival per stage
+   :header-rows: 1
+
+   * - Stage
+     - Registers
+     - Arrival (ps)
+   * - 3 to 8, CORDIC rotations
+     - ``stage_r``
+     - 1,027.9
+   * - 9, gain multiply
+     - ``o_mag``
+     - 998.6
+   * - 10, tap select
+     - ``address_r``
+     - 1,516.6
+   * - 11, LUT read
+     - ``node_a_r``
+     - 727.3
+   * - 12, node step
+     - ``step_i_r``
+     - 637.1
+   * - 13, interpolation
+     - ``gain_r``
+     - 960.7
+   * - 14, complex products
+     - ``ii_r``
+     - 1,005.8
+   * - 15, complex sum
+     - ``o_product_i``
+     - 738.1
+   * - 16, tree 1
+     - ``level2_r``
+     - 296.2
+   * - 17, tree 2
+     - ``level4_r``
+     - 290.6
+   * - 18, tree 3
+     - ``low_r``
+     - 401.2
+   * - 19, tree 4
+     - ``o_sum``
+     - 371.4
+   * - 23, table
+     - ``rsq3_r``
+     - 781.8
+   * - 24, scale
+     - ``scale4_r``
+     - 1,139.3
+   * - 25, scaled sample
+     - ``z5_r``
+     - 1,101.1
+
 The interpolation with one multiply per component lowered the actuator from
 972,538 to 910,851 cells in ``make synth``. The carry-save adder trees
 (23,504 to 8,484 cells), the 21-bit CORDIC without its unreachable clamp
