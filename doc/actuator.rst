@@ -71,11 +71,11 @@ between ``a`` and ``b``. For ``idx >= 63`` the node is 63 and ``f`` is forced
 to zero.
 
 The CORDIC works on 21-bit signed ``X`` and ``Y``. For any 16-bit sample both
-stay below 2^20 in magnitude (610,499 is the largest value over the corners
-of the input range), and ``mag`` stays near the true magnitude, whose largest
-value is 46,341. The clamp of ``mag`` to 65535 can therefore never act and is
-not built, so stage 9 is a single constant multiply. Assertions check that
-``X`` never reaches its sign bit and that ``mag`` fits 16 bits.
+stay below 2^20 in magnitude (610,499 is the largest value found near the
+corners of the input range), and ``mag`` stays near the true magnitude, whose
+largest value is 46,341. The clamp of ``mag`` to 65535 can therefore never act
+and is not built, so stage 9 is a single constant multiply. Assertions check
+that ``X`` never reaches its sign bit and that ``mag`` fits 16 bits.
 
 The scale ``(LIM * R << e) >> 16`` is formed as ``(LIM * R) >> (16 - e)``,
 which is the same integer because ``e`` is at most 15. The truncation toward
