@@ -853,34 +853,48 @@ module ozk_tb_seq
   task automatic small_sequence();
     logic [31:0] status;
     logic [31:0] clocks;
-    logic [31:0] value;
-    logic [31:0] log_word;
+    logic [1:0] live;
+    real bypass_db;
+    real live_db;
+    real cand_db;
     real monitor_db;
+
+    // bypass score first
+    run_job(JOB_MONITOR, 1'b0, status, clocks);
+    read_nmse(1'b0, bypass_db);
+    if (status[20:16] != 5'd0) failures++;
+    check_log(ERR_NONE, "bypass MONITOR");
 
     run_job(JOB_REF_CAPTURE, 1'b0, status, clocks);
     if (status[20:16] != 5'd0) failures++;
     check_log(ERR_NONE, "REF_CAPTURE");
 
+    // the bin fitter takes the place of the correlator and solver
     run_job(JOB_IDENTIFY, 1'b1, status, clocks);
-    read_reg(REG_LOG_DATA, log_word);
-    if (status[20:16] != 5'(ERR_REFUSED_WRITE) || log_word[4:0] != 5'(ERR_REFUSED_WRITE) ||
-        log_word[15:12] != 4'(PHASE_FIT) || log_word[31] != 1'b1) begin
-      $display("seq_smoke: Small-cell IDENTIFY result %0d, log 0x%08h", status[20:16], log_word);
+    $display("seq_smoke: Small-cell IDENTIFY result %0d in %0d clocks", status[20:16], clocks);
+    if (status[20:16] != 5'd0) failures++;
+    check_log(ERR_NONE, "IDENTIFY");
+    check_live("IDENTIFY", live);
+    read_nmse(1'b0, live_db);
+    read_nmse(1'b1, cand_db);
+    if (!(cand_db < live_db - 1.0)) begin
+      $display("seq_smoke: candidate NMSE %.1f dB not 1 dB below %.1f dB", cand_db, live_db);
       failures++;
     end
-    check_log(ERR_NONE, "IDENTIFY");
 
+    // live capture through the committed set
     run_job(JOB_MONITOR, 1'b0, status, clocks);
     read_nmse(1'b0, monitor_db);
-    if (status[20:16] != 5'd0 || !(monitor_db < -20.0)) failures++;
-    check_log(ERR_NONE, "MONITOR");
-    read_reg(chain_reg(CHAIN, CH_STATUS), value);
-    if (value[1:0] != 2'(SEL_BYPASS) || u_dut.src_play != '0) begin
-      $display("seq_smoke: Small-cell chain status 0x%08h after MONITOR", value);
+    if (status[20:16] != 5'd0 || !(monitor_db < cand_db + 6.0) || !(monitor_db < bypass_db - 6.0))
+    begin
+      $display("seq_smoke: Small-cell MONITOR result %0d, %.1f dB, bypass %.1f dB", status[20:16],
+               monitor_db, bypass_db);
       failures++;
     end
-    summary = $sformatf("Small-cell IDENTIFY refused in phase FIT, bypass MONITOR NMSE %.1f dB",
-                        monitor_db);
+    check_log(ERR_NONE, "MONITOR");
+    summary = $sformatf(
+        "Small-cell IDENTIFY committed, candidate %.1f dB, MONITOR %.1f dB against bypass %.1f dB",
+        cand_db, monitor_db, bypass_db);
   endtask
 
   initial begin
