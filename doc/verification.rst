@@ -751,8 +751,8 @@ runs. CPU times vary less.
 ==========================================  ===============  ===============
 Step                                        Wall time        CPU time
 ==========================================  ===============  ===============
-Macro harness build at -O2                  292 s            367 s
-Macro harness build at -O1                  364 s            237 s
+Macro harness build at -O2                  498 s            387 s
+Macro harness build at -O1                  359 s            209 s
 Small-cell harness build at -O2             116 s            117 s
 Former top-level harness build (-O2)        133 s            183 s
 Former identification harness build (-O2)   288 s            350 s
@@ -761,7 +761,11 @@ Other identification runs, with scoring     7 to 52 s
 Top-level runs of either build              at most 4 s
 All 18 top-level tests with both harness    588 s            575 s
 builds, two jobs (``run_tests.py``)
+``make mutants`` with ``JOBS=2``, 21 rows   852 s            1,066 s
 ==========================================  ===============  ===============
+
+The two Macro harness builds ran side by side, so their times compare. The
+former harness builds ran side by side earlier, at a lower load.
 
 The largest function of the Macro harness is the test coroutine of
 ``identify_abort`` at about 40,000 lines of C++. Its file alone compiled in

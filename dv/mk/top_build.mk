@@ -11,7 +11,7 @@ TOP_TB_SEED := 1
 TOP_TB_SPLIT := --output-split 4000 --output-split-cfuncs 400
 
 # The harness C++ is mostly test coroutines of 10,000 to 40,000 lines, which
-# gcc compiles at -O1 in about 35% less time than at -O2, for about 14% more
+# gcc compiles at -O1 in about half the CPU time of -O2, for about 14% more
 # simulation time (identify_clocks).
 TOP_TB_CFLAGS := -CFLAGS -O1
 
