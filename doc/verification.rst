@@ -417,42 +417,47 @@ top_plant          Traffic in bypass into the plant, with a thermal step and a
 Every test except ``top_reset_random`` starts with all registers at zero
 (``+verilator+rand+reset+0``), so that a fault seen only from a random state
 does not hide the other results. ``top_reset_random`` runs ``top_reset``
-from random register contents (``+verilator+rand+reset+2``). ``+APB_TRACE`` prints every APB transfer. The Small-cell top is
-built by ``make build/top_tb/small/Vozk_tb_top`` and runs the same tests as
-``test-top_small_bypass``, ``test-top_small_peak_limit`` and
-``test-top_small_regs``, which are not part of ``make test``.
+from random register contents (``+verilator+rand+reset+2``). ``+APB_TRACE``
+prints every APB transfer. The Small-cell build runs ``top_bypass``,
+``top_peak_limit`` and ``top_regs`` as ``top_small_bypass``,
+``top_small_peak_limit`` and ``top_small_regs``, which are part of ``make
+test``. The identification tests are compiled out of it.
 
 Results
 ~~~~~~~
 
-=================  ==========================================================
-Test               Measured on the Macro build
-=================  ==========================================================
-top_bypass         latency 28 clocks in all four chains, 21,620 valid pairs
-                   equal to their input
-top_peak_limit     22,055 pairs at a steady limit and 177 next to a change
-                   equal to the limiter reference, 23,080 limited samples at
-                   least 98% of the limit, guard counts 10, 5, 0 and 7 as
-                   predicted, explained by the limiter input 8 clocks and the
-                   guard 2 or 3 clocks before the output
-top_regs           95 register words at their reset values without wait
-                   states, 51 read-write registers written and read back, 38
-                   unmapped addresses, log overflow and its interrupt
-top_plant          PA outputs equal to 1.4e-15 of their RMS, all 11,008 ORx
-                   codes equal, interpolator -68.8 dB against an ideal delay,
-                   noise 0.08 dB from the programmed SNR, 35 samples over range
-top_reset          fails, ``o_dac_valid`` is high in the first clock of each
-                   reset
-top_reset_random   fails as ``top_reset``, and earlier on an RTL assertion
-                   that fires on random register contents in the first clock
-                   of the power-on reset
-=================  ==========================================================
+=====================  ======================================================
+Test                   Measured
+=====================  ======================================================
+top_bypass             latency 28 clocks in all four chains, 21,620 valid
+                       pairs equal to their input
+top_peak_limit         22,055 pairs at a steady limit and 177 next to a
+                       change equal to the limiter reference, 23,080 limited
+                       samples at least 98% of the limit, guard counts 10, 5,
+                       0 and 7 as predicted
+top_regs               96 registers at their reset values without wait
+                       states, 52 written and read back with ``PSTRB``, 37
+                       unmapped addresses, log overflow and its interrupt
+top_plant              PA outputs equal to 1.4e-15 of their RMS, all 11,008
+                       ORx codes equal, interpolator -68.8 dB against an
+                       ideal delay, noise 0.08 dB from the programmed SNR, 35
+                       samples over range
+top_reset              2 resets in traffic, 192 register reads at reset
+                       values, 2,632 pairs exact after the resets, first
+                       access in the first clock out of reset, no reset clock
+                       with ``o_dac_valid`` or ``PREADY`` high
+top_reset_random       as ``top_reset``
+top_small_bypass       latency 28 clocks in both chains, 12,000 valid pairs
+                       equal to their input
+top_small_peak_limit   11,024 pairs at a steady limit and 116 next to a
+                       change equal to the limiter reference, 10,823 limited
+                       samples at least 98% of the limit, guard counts 8 and
+                       4 as predicted
+top_small_regs         64 registers at their reset values, 37 written and
+                       read back, 27 unmapped addresses, log overflow
+=====================  ======================================================
 
-Two internal assertions of the RTL also stop runs: one in the actuator during
-a reset in traffic (``top_reset``), and one in the ORx steering when
-``CAP_CTRL.ORX_SELECT`` is written with no job running (``top_regs`` and
-``top_plant``). The figures above were taken with assertions disabled at run
-time for those runs.
+All runs have the RTL assertions enabled.
 
 Plant models
 ------------
@@ -791,3 +796,56 @@ captures with the Farrow taps of the observation unit. With its own
 least-squares filter instead, it put the candidate NMSE 0.10 dB away from
 the register in both laws (-48.98 dB against -48.88 dB for the linear law).
 ``identify_abort`` fails in its ownership sequence (see the known issues).
+
+Test runner
+-----------
+
+``make test`` hands every name in ``TESTS`` to ``scripts/run_tests.py``. It
+runs one make with all the test targets (``-k``, ``--output-sync=target``
+and ``-j`` of half the cores) and prints one verdict per test and the
+summary line of every run. Each unit build compiles with two jobs
+(``JOBS=2``). The two harness builds are listed in ``TEST_FIRST`` and are
+placed ahead of the tests on the make command line, because make starts
+goals in order and every top-level test waits for one of them. They compile
+with ``FIRST_JOBS`` jobs (half the cores, at least two) and at -O1.
+
+A failing test listed in ``dv/tests/known_failures.txt`` is reported as
+``KNOWN-FAIL`` and does not fail ``make test``. A listed test that passes is
+reported, so that its entry can be removed. A failed harness build fails
+``make test`` even where no test reports it. ``.ci/run`` runs ``make lint``
+and ``make elab`` in the background during ``make test``, and ``make
+mutants`` after it.
+
+Run times
+~~~~~~~~~
+
+The times below were taken on the shared 8-core development machine, with
+two compile jobs per build and a load average between 7 and 30 from other
+work, so wall times are high and vary by up to a factor of two between
+runs. CPU times vary less.
+
+==========================================  ===============  ===============
+Step                                        Wall time        CPU time
+==========================================  ===============  ===============
+Macro harness build at -O2                  498 s            387 s
+Macro harness build at -O1                  359 s            209 s
+Small-cell harness build at -O2             116 s            117 s
+Former top-level harness build (-O2)        133 s            183 s
+Former identification harness build (-O2)   288 s            350 s
+identify_clocks run at -O2 and -O1          134 s and 147 s  38 s and 43 s
+Other identification runs, with scoring     7 to 52 s
+Top-level runs of either build              at most 4 s
+All 18 top-level tests with both harness    588 s            575 s
+builds, two jobs (``run_tests.py``)
+``make mutants`` with ``JOBS=2``, 21 rows   852 s            1,066 s
+==========================================  ===============  ===============
+
+The two Macro harness builds ran side by side, so their times compare. The
+former harness builds ran side by side earlier, at a lower load.
+
+The largest function of the Macro harness is the test coroutine of
+``identify_abort`` at about 40,000 lines of C++. Its file alone compiled in
+72 s at -O2, 32 s at -O1 and 9 s at -O0 on the loaded machine. Verilator
+inlines every task into the initial block that calls it, and it refuses to
+keep a task out of line when the task refers to a signal of the module
+(``IMPURE``), so the size grows with the number of calls.
