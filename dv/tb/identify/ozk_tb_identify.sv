@@ -205,6 +205,8 @@ module ozk_tb_identify
 
 `include "ozk_tb_identify_tasks.svh"
 `include "ozk_tb_identify_tests.svh"
+`include "ozk_tb_corner_tasks.svh"
+`include "ozk_tb_test_overrange.svh"
 
   initial begin
     errors = 0;
@@ -235,6 +237,7 @@ module ozk_tb_identify
       "abort": test_abort();
       "average": test_average();
       "clocks": test_clocks();
+      "overrange": test_overrange();
       default: begin
         $display("FAIL identify_%s: unknown test", test_name);
         $fatal(1, "unknown test");

@@ -1,0 +1,20 @@
+# corner-case tests on the identification testbench, sharing its build
+
+CORNER_TESTS := overrange
+CORNER_SCORED := overrange
+TESTS += $(CORNER_TESTS:%=identify_%)
+
+CORNER_INPUTS := $(IDENTIFY_INPUTS)
+
+# $(1) test, $(2) cycle limit
+define corner_rule
+.PHONY: test-identify_$(1)
+test-identify_$(1): $(IDENTIFY_BIN) $(CORNER_INPUTS)
+	@rm -rf $(IDENTIFY_DIR)/$(1) && mkdir -p $(IDENTIFY_DIR)/$(1)
+	cd $(IDENTIFY_DIR)/$(1) && set -o pipefail && $(abspath $(IDENTIFY_BIN)) +TEST=$(1) \
+	  +CASES=$(abspath $(IDENTIFY_CASES)) +MAX_CYCLES=$(2) $(IDENTIFY_RUN_FLAGS) 2>&1 | tee sim.log
+	$(if $(filter $(1),$(CORNER_SCORED)),$(PYTHON) dv/tb/identify/score_corner.py $(1) $(IDENTIFY_DIR)/$(1),@grep -q '^PASS identify_$(1):' $(IDENTIFY_DIR)/$(1)/sim.log)
+endef
+
+$(eval $(call corner_rule,overrange,400000))
+
