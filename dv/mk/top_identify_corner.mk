@@ -1,6 +1,6 @@
 # corner-case tests on the identification testbench, sharing its build
 
-CORNER_TESTS := overrange
+CORNER_TESTS := overrange blanking
 CORNER_SCORED := overrange
 TESTS += $(CORNER_TESTS:%=identify_%)
 
@@ -17,4 +17,5 @@ test-identify_$(1): $(IDENTIFY_BIN) $(CORNER_INPUTS)
 endef
 
 $(eval $(call corner_rule,overrange,400000))
+$(eval $(call corner_rule,blanking,1000000))
 

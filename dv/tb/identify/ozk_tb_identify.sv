@@ -207,6 +207,7 @@ module ozk_tb_identify
 `include "ozk_tb_identify_tests.svh"
 `include "ozk_tb_corner_tasks.svh"
 `include "ozk_tb_test_overrange.svh"
+`include "ozk_tb_test_blanking.svh"
 
   initial begin
     errors = 0;
@@ -238,6 +239,7 @@ module ozk_tb_identify
       "average": test_average();
       "clocks": test_clocks();
       "overrange": test_overrange();
+      "blanking": test_blanking();
       default: begin
         $display("FAIL identify_%s: unknown test", test_name);
         $fatal(1, "unknown test");
