@@ -1,7 +1,7 @@
 # corner-case tests on the identification testbench, sharing its build
 
-CORNER_TESTS := overrange blanking
-CORNER_SCORED := overrange
+CORNER_TESTS := overrange blanking slip
+CORNER_SCORED := overrange slip
 TESTS += $(CORNER_TESTS:%=identify_%)
 
 CORNER_INPUTS := $(IDENTIFY_INPUTS)
@@ -18,4 +18,5 @@ endef
 
 $(eval $(call corner_rule,overrange,400000))
 $(eval $(call corner_rule,blanking,1000000))
+$(eval $(call corner_rule,slip,1200000))
 

@@ -208,6 +208,7 @@ module ozk_tb_identify
 `include "ozk_tb_corner_tasks.svh"
 `include "ozk_tb_test_overrange.svh"
 `include "ozk_tb_test_blanking.svh"
+`include "ozk_tb_test_slip.svh"
 
   initial begin
     errors = 0;
@@ -240,6 +241,7 @@ module ozk_tb_identify
       "clocks": test_clocks();
       "overrange": test_overrange();
       "blanking": test_blanking();
+      "slip": test_slip();
       default: begin
         $display("FAIL identify_%s: unknown test", test_name);
         $fatal(1, "unknown test");
