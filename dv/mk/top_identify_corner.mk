@@ -1,10 +1,10 @@
 # corner-case tests on the identification testbench, sharing its build
 
-CORNER_TESTS := overrange blanking slip
+CORNER_TESTS := overrange blanking slip narrowband
 CORNER_SCORED := overrange slip
 TESTS += $(CORNER_TESTS:%=identify_%)
 
-CORNER_INPUTS := $(IDENTIFY_INPUTS)
+CORNER_INPUTS := $(IDENTIFY_INPUTS) $(IDENTIFY_CASES)/corner_tone_2048.hex $(IDENTIFY_CASES)/corner_tone.txt
 
 # $(1) test, $(2) cycle limit
 define corner_rule
@@ -19,4 +19,9 @@ endef
 $(eval $(call corner_rule,overrange,400000))
 $(eval $(call corner_rule,blanking,1000000))
 $(eval $(call corner_rule,slip,1200000))
+$(eval $(call corner_rule,narrowband,1000000))
 
+# regenerates the committed tone case; the tests use the committed files
+.PHONY: corner-cases
+corner-cases:
+	$(PYTHON) $(IDENTIFY_CASES)/corner_cases.py --out $(IDENTIFY_CASES)

@@ -209,6 +209,7 @@ module ozk_tb_identify
 `include "ozk_tb_test_overrange.svh"
 `include "ozk_tb_test_blanking.svh"
 `include "ozk_tb_test_slip.svh"
+`include "ozk_tb_test_narrowband.svh"
 
   initial begin
     errors = 0;
@@ -242,6 +243,7 @@ module ozk_tb_identify
       "overrange": test_overrange();
       "blanking": test_blanking();
       "slip": test_slip();
+      "narrowband": test_narrowband();
       default: begin
         $display("FAIL identify_%s: unknown test", test_name);
         $fatal(1, "unknown test");
