@@ -1,6 +1,6 @@
 # corner-case tests on the identification testbench, sharing its build
 
-CORNER_TESTS := overrange blanking slip narrowband
+CORNER_TESTS := overrange blanking slip narrowband swap_strobe
 CORNER_SCORED := overrange slip
 TESTS += $(CORNER_TESTS:%=identify_%)
 
@@ -20,6 +20,7 @@ $(eval $(call corner_rule,overrange,400000))
 $(eval $(call corner_rule,blanking,1000000))
 $(eval $(call corner_rule,slip,1200000))
 $(eval $(call corner_rule,narrowband,1000000))
+$(eval $(call corner_rule,swap_strobe,800000))
 
 # regenerates the committed tone case; the tests use the committed files
 .PHONY: corner-cases

@@ -210,6 +210,7 @@ module ozk_tb_identify
 `include "ozk_tb_test_blanking.svh"
 `include "ozk_tb_test_slip.svh"
 `include "ozk_tb_test_narrowband.svh"
+`include "ozk_tb_test_swap_strobe.svh"
 
   initial begin
     errors = 0;
@@ -244,6 +245,7 @@ module ozk_tb_identify
       "blanking": test_blanking();
       "slip": test_slip();
       "narrowband": test_narrowband();
+      "swap_strobe": test_swap_strobe();
       default: begin
         $display("FAIL identify_%s: unknown test", test_name);
         $fatal(1, "unknown test");
