@@ -1,7 +1,7 @@
 # corner-case tests on the identification testbench, sharing its build
 
-CORNER_TESTS := overrange blanking slip narrowband swap_strobe
-CORNER_SCORED := overrange slip
+CORNER_TESTS := overrange blanking slip narrowband swap_strobe slip_half48 slip_half50 abort_phases
+CORNER_SCORED := overrange slip slip_half48 slip_half50
 TESTS += $(CORNER_TESTS:%=identify_%)
 
 CORNER_INPUTS := $(IDENTIFY_INPUTS) $(IDENTIFY_CASES)/corner_tone_2048.hex $(IDENTIFY_CASES)/corner_tone.txt
@@ -21,6 +21,9 @@ $(eval $(call corner_rule,blanking,1000000))
 $(eval $(call corner_rule,slip,1200000))
 $(eval $(call corner_rule,narrowband,1000000))
 $(eval $(call corner_rule,swap_strobe,800000))
+$(eval $(call corner_rule,slip_half48,400000))
+$(eval $(call corner_rule,slip_half50,400000))
+$(eval $(call corner_rule,abort_phases,3000000))
 
 # regenerates the committed tone case; the tests use the committed files
 .PHONY: corner-cases

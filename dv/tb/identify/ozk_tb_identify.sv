@@ -211,6 +211,8 @@ module ozk_tb_identify
 `include "ozk_tb_test_slip.svh"
 `include "ozk_tb_test_narrowband.svh"
 `include "ozk_tb_test_swap_strobe.svh"
+`include "ozk_tb_test_slip_half.svh"
+`include "ozk_tb_test_abort_phases.svh"
 
   initial begin
     errors = 0;
@@ -246,6 +248,9 @@ module ozk_tb_identify
       "slip": test_slip();
       "narrowband": test_narrowband();
       "swap_strobe": test_swap_strobe();
+      "slip_half48": test_slip_half(0.48);
+      "slip_half50": test_slip_half(0.50);
+      "abort_phases": test_abort_phases();
       default: begin
         $display("FAIL identify_%s: unknown test", test_name);
         $fatal(1, "unknown test");
