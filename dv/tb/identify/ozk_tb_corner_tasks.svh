@@ -1,3 +1,6 @@
+`ifndef OZK_TB_CORNER_TASKS_SVH
+`define OZK_TB_CORNER_TASKS_SVH
+
   // corner-case tests
 
   localparam int REPETITION_GAP = 16;
@@ -208,3 +211,5 @@
     wait (phase_now == phase && (iteration < 0 || iteration_now == iteration));
     seen = cycle;
   endtask
+
+`endif

@@ -1,3 +1,5 @@
+`include "ozk_tb_corner_tasks.svh"
+
   // ABORT in every phase of IDENTIFY, TRACK, REF_CAPTURE and MONITOR, timed
   // from the ABORT write to the interrupt against T <= 256 + W + R
   localparam int ABORT_LAGS = 16;

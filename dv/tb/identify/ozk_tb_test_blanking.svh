@@ -1,3 +1,5 @@
+`include "ozk_tb_corner_tasks.svh"
+
   // Transmit blanking in the first ILC capture, then a PA trip in the
   // baseline capture. Either leaves only noise at the ORx.
   task automatic test_blanking();

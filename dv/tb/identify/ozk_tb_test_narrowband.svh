@@ -1,3 +1,5 @@
+`include "ozk_tb_corner_tasks.svh"
+
   // An identification on one tone. Every basis column is then a multiple of
   // x, so the Gram matrix has rank one and only the loading keeps it regular.
   task automatic test_narrowband();

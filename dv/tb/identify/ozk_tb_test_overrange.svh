@@ -1,3 +1,5 @@
+`include "ozk_tb_corner_tasks.svh"
+
   // overrange on one pair in the middle of one repetition and on the last
   // pair of the next, both in the baseline capture
   task automatic test_overrange();

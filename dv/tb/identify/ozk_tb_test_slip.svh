@@ -1,3 +1,5 @@
+`include "ozk_tb_corner_tasks.svh"
+
   // ORx one sample late for one repetition of the baseline, then one-sample
   // slips between baseline and verification and between two ILC iterations
   task automatic test_slip();

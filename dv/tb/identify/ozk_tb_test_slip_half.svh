@@ -1,3 +1,5 @@
+`include "ozk_tb_corner_tasks.svh"
+
   // Slip check with the loop delay near half a sample. IDENTIFY estimates the
   // alignment, so the chain keeps the lag pattern of its own delay search,
   // and the ORx is then one sample late for one repetition of the baseline.

@@ -1,3 +1,5 @@
+`include "ozk_tb_corner_tasks.svh"
+
   // DPD enable and disable written so that the arm falls on every clock from
   // 8 before to 8 after a slot strobe. Each output pair is classed as bypass
   // (both lanes equal the input pair of ACT_LATENCY clocks earlier) or bank

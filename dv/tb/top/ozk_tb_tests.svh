@@ -1,0 +1,57 @@
+// test list, in name order: the file that holds a test, then its name and call
+
+`include "ozk_tb_test_bypass.svh"
+`OZK_TB_TEST("bypass", test_bypass())
+
+`include "ozk_tb_test_peak_limit.svh"
+`OZK_TB_TEST("peak_limit", test_peak_limit())
+
+`include "ozk_tb_test_plant.svh"
+`OZK_TB_TEST("plant", test_plant())
+
+`include "ozk_tb_test_regs.svh"
+`OZK_TB_TEST("regs", test_regs())
+
+`include "ozk_tb_test_reset.svh"
+`OZK_TB_TEST("reset", test_reset())
+
+// Macro only
+`ifndef OZK_TB_SMALL
+
+`include "ozk_tb_identify_tests.svh"
+`OZK_TB_TEST("abort", test_abort())
+
+`include "ozk_tb_test_abort_phases.svh"
+`OZK_TB_TEST("abort_phases", test_abort_phases())
+
+`OZK_TB_TEST("average", test_average())
+`OZK_TB_TEST("bitexact", test_bitexact())
+
+`include "ozk_tb_test_blanking.svh"
+`OZK_TB_TEST("blanking", test_blanking())
+
+`OZK_TB_TEST("clocks", test_clocks())
+`OZK_TB_TEST("diverge", test_diverge())
+`OZK_TB_TEST("gain", test_identify(1'b1))
+`OZK_TB_TEST("linear", test_identify(1'b0))
+
+`include "ozk_tb_test_narrowband.svh"
+`OZK_TB_TEST("narrowband", test_narrowband())
+
+`include "ozk_tb_test_overrange.svh"
+`OZK_TB_TEST("overrange", test_overrange())
+
+`OZK_TB_TEST("rollback", test_rollback())
+`OZK_TB_TEST("selection", test_selection())
+
+`include "ozk_tb_test_slip.svh"
+`OZK_TB_TEST("slip", test_slip())
+
+`include "ozk_tb_test_slip_half.svh"
+`OZK_TB_TEST("slip_half48", test_slip_half(0.48))
+`OZK_TB_TEST("slip_half50", test_slip_half(0.50))
+
+`include "ozk_tb_test_swap_strobe.svh"
+`OZK_TB_TEST("swap_strobe", test_swap_strobe())
+
+`endif
