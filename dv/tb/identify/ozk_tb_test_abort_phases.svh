@@ -43,14 +43,20 @@
     longint clocks;
     longint bound;
     string where;
+    bit stopped;
+    logic [31:0] timeouts_before;
+    logic [31:0] timeouts_after;
     where = $sformatf("job %0d, ABORT in phase %0d%s", job, phase, stop_phase >= 0 ? " without strobes" : "");
     clear_hooks();
     abort_phase = phase;
     irq_edge = 0;
+    stopped = 1'b0;
+    reg_read(chain_reg(chain, CH_TIMEOUT_COUNT), timeouts_before);
     fork
       if (stop_phase >= 0) begin
         wait (phase_now == stop_phase);
         driver[chain].slot_pairs = 1 << 30;
+        stopped = 1'b1;
       end
     join_none
     start_job(job, chain);
@@ -58,6 +64,13 @@
     disable fork;
     driver[chain].slot_count = 0;
     driver[chain].slot_pairs = 64;
+    reg_read(chain_reg(chain, CH_TIMEOUT_COUNT), timeouts_after);
+    if (stop_phase >= 0 && !stopped) fail($sformatf("%s: phase %0d never seen, strobes not stopped", where, stop_phase));
+
+    // a flipped trial can only roll back on the strobe timeout
+    if (stopped && phase == PHASE_VERIFY && timeouts_after == timeouts_before) begin
+      fail($sformatf("%s: CH_TIMEOUT_COUNT did not move", where));
+    end
     if (abort_phase >= 0) begin
       fail($sformatf("%s: phase never seen, job ended with code %0d", where, result));
       read_log();
@@ -139,7 +152,7 @@
     abort_every_phase(JOB_MONITOR, figures);
 
     // tracking trial with the slot strobes stopped, before and after its flip
-    abort_job(JOB_TRACK, PHASE_TRIAL, PHASE_LUT, figures);
+    abort_job(JOB_TRACK, PHASE_TRIAL, PHASE_SOLVE, figures);
     abort_job(JOB_TRACK, PHASE_VERIFY, PHASE_VERIFY, figures);
     finish(figures, 1'b0);
   endtask
