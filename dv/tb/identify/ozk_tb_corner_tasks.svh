@@ -208,7 +208,7 @@
 
   // waits for a phase (and iteration) during the job and then calls the action
   task automatic at_phase(input int phase, input int iteration, output longint unsigned seen);
-    wait (phase_now == phase && (iteration < 0 || iteration_now == iteration));
+    while (!(phase_now == phase && (iteration < 0 || iteration_now == iteration))) @(posedge clk);
     seen = cycle;
   endtask
 

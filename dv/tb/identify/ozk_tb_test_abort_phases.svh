@@ -6,12 +6,25 @@
   localparam int ABORT_STROBE_TIMEOUT = 20000;
 
   longint unsigned irq_edge;
+  int strobe_stop_phase;
+  bit strobes_stopped;
 
   // Both ends are counted as the edge that starts a cycle, as last_done is.
   task automatic watch_irq();
     forever begin
       @(posedge clk);
       if (irq && irq_edge == 0) irq_edge = cycle + 1;
+    end
+  endtask
+
+  // slot strobes stop when the job reaches strobe_stop_phase
+  task automatic stop_strobes();
+    forever begin
+      @(posedge clk);
+      if (strobe_stop_phase >= 0 && phase_now == strobe_stop_phase && !strobes_stopped) begin
+        driver[chain].slot_pairs = 1 << 30;
+        strobes_stopped = 1'b1;
+      end
     end
   endtask
 
@@ -43,32 +56,25 @@
     longint clocks;
     longint bound;
     string where;
-    bit stopped;
     logic [31:0] timeouts_before;
     logic [31:0] timeouts_after;
     where = $sformatf("job %0d, ABORT in phase %0d%s", job, phase, stop_phase >= 0 ? " without strobes" : "");
     clear_hooks();
     abort_phase = phase;
     irq_edge = 0;
-    stopped = 1'b0;
     reg_read(chain_reg(chain, CH_TIMEOUT_COUNT), timeouts_before);
-    fork
-      if (stop_phase >= 0) begin
-        wait (phase_now == stop_phase);
-        driver[chain].slot_pairs = 1 << 30;
-        stopped = 1'b1;
-      end
-    join_none
+    strobes_stopped = 1'b0;
+    strobe_stop_phase = stop_phase;
     start_job(job, chain);
     wait_job(200000, 1'b1, result);
-    disable fork;
+    strobe_stop_phase = -1;
     driver[chain].slot_count = 0;
     driver[chain].slot_pairs = 64;
     reg_read(chain_reg(chain, CH_TIMEOUT_COUNT), timeouts_after);
-    if (stop_phase >= 0 && !stopped) fail($sformatf("%s: phase %0d never seen, strobes not stopped", where, stop_phase));
+    if (stop_phase >= 0 && !strobes_stopped) fail($sformatf("%s: phase %0d never seen, strobes not stopped", where, stop_phase));
 
     // a flipped trial can only roll back on the strobe timeout
-    if (stopped && phase == PHASE_VERIFY && timeouts_after == timeouts_before) begin
+    if (strobes_stopped && phase == PHASE_VERIFY && timeouts_after == timeouts_before) begin
       fail($sformatf("%s: CH_TIMEOUT_COUNT did not move", where));
     end
     if (abort_phase >= 0) begin
@@ -142,8 +148,10 @@
     // no candidate can win, so every job leaves bank 0 live
     reg_write(REG_MARGIN, 32'hFFFF);
     keep_chain();
+    strobe_stop_phase = -1;
     fork
       watch_irq();
+      stop_strobes();
     join_none
     figures = "job/phase:clocks";
     abort_every_phase(JOB_IDENTIFY, figures);
