@@ -58,7 +58,8 @@
     string where;
     logic [31:0] timeouts_before;
     logic [31:0] timeouts_after;
-    where = $sformatf("job %0d, ABORT in phase %0d%s", job, phase, stop_phase >= 0 ? " without strobes" : "");
+    where = $sformatf("job %0d, ABORT in phase %0d", job, phase);
+    if (stop_phase >= 0) where = {where, " without strobes"};
     clear_hooks();
     abort_phase = phase;
     irq_edge = 0;
