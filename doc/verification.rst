@@ -676,6 +676,59 @@ identify_average       Two IDENTIFY jobs with N = 2,048, L = 4, K = 1, aborted i
 identify_clocks        IDENTIFY with N = 8,192, K = 8, L = 16. It must commit, and both the
                        testbench's count from the JOB_CMD access to the interrupt and
                        JOB_CLOCKS must be at most 800,000.
+identify_overrange     IDENTIFY with N = 2,048, L = 4, K = 1, aborted in PHASE_TRIAL. Overrange
+                       is forced on lane 0 of pair 515 of repetition 1 and on lane 1 of the
+                       last pair of repetition 2 of the baseline capture. The committed OBS
+                       bank must equal, sample by sample, the sum of repetitions 0, 3, 4 and 5
+                       of the logged ORx stream, each forced pair must land where planned, and
+                       the live NMSE registers must agree within 0.1 dB with the model's NMSE
+                       of the capture.
+identify_blanking      A reference IDENTIFY commits bank 0 (L = 1, K = 2). With
+                       CAP_REJECT_LIMIT = 3 and L = 2 the ORx is then blanked from the first
+                       PHASE_CAPTURE, and in a second job the PA output drops by 40 dB from
+                       PHASE_BASELINE. Each job must end with ERR_CAP_REJECTS, JOB_ERROR and
+                       one log entry in the phase of the failed capture, and leave the live
+                       selection, the bank states and owners, the theta of bank 0 and one
+                       period of traffic output as they were. The blanked job must end between
+                       3 (N/2 + 16) + N/2 and 4 (N/2 + 16) + N/2 + 768 clocks after the
+                       blanking, which brackets the decision of the fourth rejected repetition.
+identify_slip          The capture of identify_overrange with the ORx one sample late for
+                       repetition 1 only, the step and its return placed in the gaps. OBS must
+                       be the sum of repetitions 0, 2, 3 and 4. After a reference commit, with
+                       CAP_REJECT_LIMIT = 3 and L = 1, the ORx delay steps by one sample when
+                       PHASE_TRIAL is seen, and in a second job when the first update pass
+                       starts. The jobs must end with ERR_CAP_REJECTS logged in PHASE_VERIFY
+                       and in PHASE_CAPTURE of the next iteration, with the live set kept as in
+                       identify_blanking and the candidate not committed.
+identify_narrowband    After a reference commit the chain carries a 9.6 MHz tone of amplitude
+                       0.25 (``corner_cases.py``), for which every basis column is a multiple
+                       of x. With SOLVER_LOADING and SOLVER_COND_LIMIT at their reset values
+                       the model's pivot-ratio estimate is 7.5e6, so IDENTIFY must end with
+                       ERR_CONDITION (or ERR_PIVOT) logged in PHASE_SOLVE and keep the live
+                       set. CAP_SLIP_COHERENCE is 0xFFFF, because lags 0 and 1 of a tone
+                       correlate equally and the slip check would decide on noise.
+identify_swap_strobe   After a reference commit, CH_CTRL.DPD_EN is cleared and set 34 times,
+                       each write completing between 8 clocks before and 8 clocks after a slot
+                       strobe at the chain port. Every DAC pair is classed as bypass or bank
+                       from its lanes of at least 1,024 in abs(I) + abs(Q). No pair may mix the
+                       two, every flip must start at a strobe pair, and one arm latency must
+                       explain every flip.
+identify_slip_half48,  IDENTIFY with its own alignment estimate (16 lags), N = 2,048, L = 4,
+identify_slip_half50   K = 1, at a loop fraction of 0.48 or 0.50, with the ORx one sample late
+                       for repetition 1 of the baseline. OBS must be the sum of repetitions 0,
+                       2, 3 and 4, so no good repetition is rejected and the slipped one is not
+                       accepted.
+identify_abort_phases  IDENTIFY with the alignment estimate, TRACK, REF_CAPTURE and MONITOR
+                       are each run once to record their phases, and then aborted in each of
+                       them (N = 2,048, L = 1, K = 2, MARGIN = 0xFFFF so that no candidate
+                       wins, STROBE_TIMEOUT = 20,000). The clocks from the edge that completes
+                       the ABORT write to the first edge with o_irq high must stay within
+                       ``256 + W + R`` of the interface specification, for the phase of the
+                       ERR_ABORTED log entry. Each job must end with ERR_ABORTED, JOB_ERROR and
+                       one log entry (or, from PHASE_DECIDE on, with its own result), and keep
+                       the live set as in identify_blanking. Two TRACK jobs are aborted with
+                       the slot strobes stopped, one in PHASE_TRIAL before its flip and one in
+                       PHASE_VERIFY after it.
 =====================  ========================================================================
 
 Results
@@ -705,6 +758,25 @@ averaged OBS against the model's sum        exact           2,048 of 2,048, D = 
 rollback with MARGIN = 0xFFFF               live set kept   kept, traffic unchanged
 divergence at 1.5, 3 and 5 times 1/Jmax     none, one       none; one rerun then commit or
 (``identify_diverge``)                      halving, abort  rollback; one rerun then ERR_DIVERGED
+OBS with overrange in repetitions 1 and 2   exact           2,048 of 2,048 over repetitions 0, 3,
+(``identify_overrange``)                                    4 and 5, NMSE register within 0.01 dB
+blanked ORx and PA trip                     capture         both ERR_CAP_REJECTS, live set kept,
+(``identify_blanking``)                     rejects         5,121 clocks from blanking to the
+                                                            interrupt
+OBS with repetition 1 slipped               exact           2,048 of 2,048 over repetitions 0, 2,
+(``identify_slip``)                                         3 and 4
+slip before verification and between        capture         both ERR_CAP_REJECTS, live set kept,
+iterations (``identify_slip``)              rejects in      the first logged in PHASE_TRIAL
+                                            its phase       (fails)
+slip at loop fraction 0.48 and 0.50         exact           repetition 1 rejected and no other,
+(``identify_slip_half48``, ``_half50``)                     estimated delays 94.462 and 94.487
+tone with SOLVER_* at reset values          condition       ERR_CONDITION in PHASE_SOLVE, live
+(``identify_narrowband``)                   failure         set kept
+DPD enable and disable from 8 clocks        flips at        34 of 34 at a strobe, no mixed pair,
+before to 8 after a strobe                  strobes         one arm latency fits every flip
+(``identify_swap_strobe``)
+ABORT time in 31 job phases                 256 + W + R     26 within, 5 above (fails)
+(``identify_abort_phases``)
 ==========================================  ==============  =========================================
 
 The 20 dB SNR case with L = 64 has not been run. ``identify_linear`` fails
@@ -712,3 +784,23 @@ only on its 0.1 dB comparison of the candidate NMSE register with the
 model, which aligns the capture with its own fractional-delay filter rather
 than the RTL's Farrow taps. ``identify_abort`` fails in its ownership
 sequence (see the known issues).
+
+``identify_slip`` fails because the verification capture that fails on the
+slip is logged with PHASE_TRIAL although ``JOB_STATUS`` showed PHASE_VERIFY
+while it ran. ``identify_abort_phases`` fails in IDENTIFY only. An ABORT in
+PHASE_SETTLE, PHASE_CAPTURE, PHASE_TRIAL or PHASE_DECIDE takes 645 to 1,035
+clocks against the bound of 256, and one in PHASE_UPDATE takes 1,570 against
+1,280. The excess is close to one playback period (N/2 = 1,024 clocks), the
+longest wait for a repetition start before the flip back. Every TRACK,
+REF_CAPTURE and MONITOR phase is within its bound, and the two TRACK jobs
+with the strobes stopped end 20,014 and 20,018 clocks after the ABORT, inside
+the ``STROBE_TIMEOUT`` of 20,000 that the bound allows.
+
+The repetition counts per reason and the commonest reason of a failed
+capture are not visible at the ports or in the registers, so the corner-case
+tests check the reason only through the OBS sum and the time of the failure.
+The narrowband test sets ``CAP_SLIP_COHERENCE`` to 0xFFFF because on a tone
+the slip check compares two equal lags. The swap test drives the arm by
+``CH_CTRL.DPD_EN``, whose latency from the APB write to the arm is not
+specified, so it shows one consistent latency rather than the exact clock
+of the arm.
