@@ -22,14 +22,17 @@ Clock  Stage                 Work
 1      input                 source select, invalid pair zeroed, frame strobe, selection tag
 2      magnitude 1           ``|I| << 3`` and ``|Q| << 3``, CORDIC iteration 0
 3-8    magnitude 2-7         CORDIC iterations 1 to 12, two per clock
-9      magnitude 8           gain multiply by 39797, shift by 19, clamp to 65535
+9      magnitude 8           gain multiply of ``X`` by 39797, shift by 19
 10     tap select            ``x(n - m)`` and ``mag(n - m - g)`` per branch and lane, node index and fraction
 11     LUT read              nodes ``idx`` and ``idx + 1`` from the even and odd arrays of the tagged bank
 12     node step             ``b - a`` at 17 bits
 13     interpolation         ``(512 a + (b - a) f) >> 9``
 14     complex products      ``x_I L_I``, ``x_Q L_Q``, ``x_I L_Q``, ``x_Q L_I``
-15     complex sum           ``P_I`` and ``P_Q`` at 33 bits
-16-19  adder tree            four levels of exact pairwise adds, 34 to 37 bits
+15     complex sum           ``P_I`` and ``P_Q``, 32-bit operands and 33-bit results
+16     tree 1                two carry-save levels, 13 rows to 6
+17     tree 2                two carry-save levels, 6 rows to 3
+18     tree 3                last carry-save level, low 19 bits of the final add
+19     tree 4                high 18 bits with the carry, exact 37-bit sum
 20     output scaling        shift right by 13, ``sat16``, bypass chosen by the tag
 21     limiter squares       ``y_I^2``, ``y_Q^2`` and ``LIM^2``, with ``LIM`` sampled
 22     limiter power         ``P``, the test ``P > LIM^2`` and ``e``
@@ -41,12 +44,22 @@ Clock  Stage                 Work
 28     output                clamp to ``[-Q, Q]``, zero when not valid, guard pulse
 =====  ====================  =============================================================
 
-Every stage holds at most one 16x16 multiply, two chained adds of up to 32
-bits, or one add with a 2:1 mux. The complex sum and the four tree levels are
-single exact adds of 33 to 37 bits. The rounding constant 4096 enters the
-tree as a thirteenth term, which still fits in four levels, so stage 20 only
-shifts, saturates and selects. Stage 24 ends its multiply in a shifter, and
-stage 25 folds the truncation bias into its multiply and ends in a 2:1 mux.
+A stage may hold one 16x16 multiply, two chained adds of up to 32 bits, or
+one 32-bit add with a 2:1 mux. Stage 15 adds two 32-bit products, a 32-bit
+add whose carry out is the 33rd bit. The adder tree keeps its rows in
+carry-save form (3:2 compressors, which have no carry chain) and splits the
+final 37-bit add into a 19-bit half in stage 18 and an 18-bit half in stage
+19, so no add in the tree is wider than 19 bits. The sums wrap modulo 2^37,
+which is exact because the branch sum always fits. The rounding constant 4096
+enters the tree as a thirteenth row, so stage 20 only shifts, saturates and
+selects.
+
+Three stages go beyond the rule. Stage 10 chains the 5-bit tap index
+arithmetic, its 32:1 multiplexers and the 7-bit node index check and 5-bit
+increment. Stage 24 ends its 16x17 multiply in a right shift by 1 to 16
+places, and stage 25 folds the truncation bias into its multiply and ends in
+a 2:1 mux. All three are covered by the worst slack of the actuator given
+under Timing.
 
 Interpolation takes two multiplies per lane, one for I and one for Q. The
 step ``b - a`` is formed at 17 bits in stage 12, because the difference of two
@@ -57,6 +70,13 @@ than a 16x16 multiply. The result after the shift by 9 equals
 between ``a`` and ``b``. For ``idx >= 63`` the node is 63 and ``f`` is forced
 to zero.
 
+The CORDIC works on 21-bit signed ``X`` and ``Y``. For any 16-bit sample both
+stay below 2^20 in magnitude (610,499 is the largest value found near the
+corners of the input range), and ``mag`` stays near the true magnitude, whose
+largest value is 46,341. The clamp of ``mag`` to 65535 can therefore never act
+and is not built, so stage 9 is a single constant multiply. Assertions check
+that ``X`` never reaches its sign bit and that ``mag`` fits 16 bits.
+
 The scale ``(LIM * R << e) >> 16`` is formed as ``(LIM * R) >> (16 - e)``,
 which is the same integer because ``e`` is at most 15. The truncation toward
 zero of ``y * s`` is done by adding 65535 to a negative product before the
@@ -66,13 +86,17 @@ Tap line
 ~~~~~~~~
 
 The tap line sits after stage 9, where ``x`` and ``mag`` of a pair first
-exist together. It holds the current pair and 15 older samples of each, which is
-enough for ``m + g <= 15`` in lane 0 (lane 1 of a pair is sample ``n`` and
+exist together. It holds the current pair and 15 older samples of each, which
+is enough for ``m + g <= 15`` in lane 0 (lane 1 of a pair is sample ``n`` and
 lane 0 is ``n - 1``). A pair that is not valid enters the line as zeros, and
 the line is cleared by reset. Pairs that were in the magnitude stages when
 reset was asserted are marked not valid, so they also enter as zeros and the
 first output pairs after reset are exact. A delay plus lag above 15 is held
 at tap 15, but the register block must never program one.
+
+The bypass path reads the same history. The deepest full pair of the window
+is the pair of stage 16, and only stages 17 to 19 of the bypass copy have
+registers of their own.
 
 Selection
 ---------
@@ -198,7 +222,7 @@ ozk_select_ctrl     1         tag, arm, timeout, acknowledge and drain count
 ozk_cordic_mag      8         one lane's magnitude (``CORDIC_LATENCY``)
 ozk_tap_line        0         history of ``x`` and ``mag`` (window of ``TAP_SAMPLES``)
 ozk_lut_branch      6         banks, tap select, read, interpolation, complex product
-ozk_adder_tree      4         exact pipelined sum of up to 16 terms
+ozk_adder_tree      4         exact carry-save sum of 2 to 13 terms
 ozk_peak_limiter    8         limiter, guard and output register (``LIMITER_LATENCY``)
 ==================  ========  ====================================================
 
@@ -231,19 +255,21 @@ The constraint is a 3.255 ns clock with input and output delays of 20% of the
 period (maximum) and 50 ps (minimum) on every port. Synthesis is hierarchical
 and uses the flow's short mapping script, because a flat netlist of twelve
 branches (about 600,000 generic gates before mapping) does not map in
-reasonable time. A full-size run still takes over an hour.
+reasonable time. A full-size run takes 30 to 50 minutes depending on the
+load of the machine, of which Yosys takes about 16. The flow's
+post-synthesis timing report takes most of the rest and peaks at about 5 GB
+of memory.
 
 =========  ==============  ========  ================  ===========  ==============  ===============
 Branches   Mapping         Cells     Area (um^2)       Worst slack  Minimum period  Worst path
 =========  ==============  ========  ================  ===========  ==============  ===============
-12         short (area)    972,538   114,560           +1,627.5 ps  1,627.5 ps      ``i_peak_limit``
-1          full (speed)    112,680   14,247            +1,284.8 ps  1,970.2 ps      ``i_peak_limit``
+12         short (area)    892,630   105,712           +1,628.9 ps  1,626.1 ps      ``i_peak_limit``
 =========  ==============  ========  ================  ===========  ==============  ===============
 
 The figures are post-synthesis at the slow corner, before placement, and
-include the input delay. In both runs the worst path starts at the limit port
-and ends after the ``LIM^2`` multiply of stage 21. Every stage closes with more than
-1.2 ns to spare, so placement wiring is not expected to break timing. One
-branch is about 74,000 cells, of which 4,096 flip-flops hold its two banks,
-so the LUT storage and its read multiplexers dominate the area. The actuator
-has not been placed or routed.
+include the input delay. The worst path starts at the limit port and ends
+after the ``LIM^2`` multiply of stage 21, so every register-to-register stage
+closes with more than 1.6 ns to spare and placement wiring is not expected to
+break timing. A single-branch run has not been repeated on this RTL. The cells
+of each submodule are listed in the sign-off document under "Actuator". The
+actuator has not been placed or routed.

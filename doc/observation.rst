@@ -7,25 +7,26 @@ normalized observation to the ILC engine as the conditioned read stream. It
 contains the capture memory (``ozk_capture_mem``), so every other unit reaches
 REF, PLAY and OBS through one of its client ports.
 
-=======================  ==========================================================
-Module                   Function
-=======================  ==========================================================
-``ozk_obs_steer``        ORx select and settle count
-``ozk_obs_capture``      capture controller, accumulation, repetition decisions
-``ozk_obs_blank``        blanking check of every 256-sample block
-``ozk_obs_slip``         delay slip check of every averaged repetition
-``ozk_obs_search``       delay search and first fractional delay
-``ozk_obs_refine``       fractional refinement and gain read
-``ozk_obs_gain_est``     inverse gain c and the loop gain extremes
-``ozk_obs_accumulator``  48-bit sum, one 32-bit add per clock
-``ozk_obs_cond``         conditioned read stream
-``ozk_obs_reader``       word reader with a 4-word buffer, used three times
-``ozk_farrow``           Farrow fractional delay
-``ozk_obs_gain``         multiplication by the complex gain c
-``ozk_word_pack``        pairs into capture words
-``ozk_capture_mem``      five one-port RAMs on a fixed slot schedule
-``ozk_ram_sp``           one-port RAM wrapper
-=======================  ==========================================================
+=========================  ==========================================================
+Module                     Function
+=========================  ==========================================================
+``ozk_obs_steer``          ORx select and settle count
+``ozk_obs_capture``        capture controller, accumulation, repetition decisions
+``ozk_obs_blank``          blanking check of every 256-sample block
+``ozk_obs_slip``           delay slip check of every averaged repetition
+``ozk_obs_search``         delay search scan, peak and first fractional delay
+``ozk_obs_search_stream``  word reads and the 16-lag correlator of the search
+``ozk_obs_refine``         fractional refinement and gain read
+``ozk_obs_gain_est``       inverse gain c and the loop gain extremes
+``ozk_obs_accumulator``    48-bit sum, one 32-bit add per clock
+``ozk_obs_cond``           conditioned read stream
+``ozk_obs_reader``         word reader with a 4-word buffer, used three times
+``ozk_farrow``             Farrow fractional delay
+``ozk_obs_gain``           multiplication by the complex gain c
+``ozk_word_pack``          pairs into capture words
+``ozk_capture_mem``        five one-port RAMs on a fixed slot schedule
+``ozk_ram_sp``             one-port RAM wrapper
+=========================  ==========================================================
 
 Capture memory
 --------------
@@ -56,7 +57,8 @@ Slot schedule
 
 A free-running 2-bit slot counter (``o_slot``) gives every RAM one access per
 clock on a fixed schedule. Slots 0 to 2 are owned by one streaming client
-each, and slot 3 is shared by the background clients in round-robin order.
+each, and slot 3 is shared by the two background clients, APB and the
+correlator (or the bin fitter), in round-robin order.
 A streaming client therefore gets exactly one word every 4 clocks, which is
 one pair per clock.
 
@@ -73,6 +75,10 @@ capture and on ``CLIENT_CAPTURE_RD`` in a live capture. A live capture writes
 REF and OBS in the same slot and reads no sum, so its REF write is carried by
 the idle read port. A request for a memory that its client has no slot in, or
 a read on a write slot, is a design error and is caught by an assertion.
+
+While the delay search runs, the unit lends the REF and OBS conditioning
+slots to it. The conditioned read stream and the captures are idle then, and
+an assertion checks that neither is started.
 
 Client protocol
 ~~~~~~~~~~~~~~~
@@ -219,10 +225,9 @@ slip            the repetition matches the expected lag pattern better when it
                 is shifted by one sample (see below)
 ==============  ===============================================================
 
-External checks see the repetition on ``o_rep``, ``o_rep_index``,
-``o_rep_first`` and ``o_rep_last`` and can raise further reasons on
-``i_rep_reject`` at the latest on the ``o_rep_decide`` clock. The bits are
-held by the check, and are ORed with the reasons found inside the unit.
+The repetition is also shown on ``o_rep``, ``o_rep_index``, ``o_rep_first``,
+``o_rep_last`` and ``o_rep_decide`` for monitoring outside the unit. All
+reasons are found inside the unit.
 
 A rejected repetition is counted once, under the lowest reason code it has.
 The four counters (``o_reject_count``) saturate at 255 and are cleared when a
@@ -275,9 +280,12 @@ The REF words are read in slot 2 of REF, which the conditioned read stream
 leaves idle during a capture. An assertion checks that the two never overlap.
 Live captures are not checked for a slip.
 
-The correlation sums are held in 48 bits. The decision cuts every quantity to
-a 16-bit mantissa with a shared exponent, which is exact enough for the
-comparisons above but not for ties.
+The correlation sums are held in 48 bits, each as a 32-bit low word and an
+upper word that takes the carry one clock later. The decision cuts every
+quantity to a 16-bit mantissa with a shared exponent, which is exact enough
+for the comparisons above but not for ties. It runs in ten pipeline stages
+after ``o_rep_last``, so the slip reason is set one clock before the
+``o_rep_decide`` clock.
 
 Errors
 ~~~~~~
@@ -302,8 +310,8 @@ Alignment estimation
 ``i_align_start`` starts the delay search on the committed OBS bank of the
 last capture, which must be the first averaged capture of an
 identification. The search uses N and the chain of that capture and reads
-REF and OBS through ``CLIENT_SEARCH`` in the background slot. The outside
-search port is served only while the search is idle.
+REF and OBS on their conditioning slots (slot 2), so it never waits for a
+background grant.
 
 The window is set by ``i_search_window`` with its first lag (``start``) and
 its number of lags (``lags``, 1 to 256). One guard lag is added at each end,
@@ -313,11 +321,21 @@ search forms
 ``c(d) = sum y(m) conj(REF(m - d))`` for ``m`` = 0 to 1,023,
 
 with ``y`` the OBS sum cut to its top 16 bits and the REF index taken modulo
-N. Sixteen lags are computed per pass over the 1,024 samples. A pass reads
-132 REF words and 128 OBS words one at a time and takes about 2,100 clocks
-with an idle background slot. Each lag sum is held in 48 bits in
-``ozk_obs_accumulator``, which adds 32 bits a clock and carries into the
-upper word one clock later.
+N. Sixteen lags are computed per pass over the 1,024 samples, at the word
+rate of the capture memory. Each slot round brings one REF word and one OBS
+word, and the 16 lags take two OBS samples a clock against a window of four
+REF words, so an OBS word is used up in exactly one round.
+
+A pass needs 131 REF words. The REF words of a pass are those of the pass
+before it moved down by two words, so the first three words of every pass are
+kept and used again by the next one. A pass after the first then reads 128
+REF and 128 OBS words and loads the first four words of its window on one
+clock. The second pass waits one slot round for its two new words, and from
+the third pass on every pass takes 128 rounds (512 clocks) without a gap.
+Each lag sum is held in 48 bits as a 32-bit low word and an upper word that
+takes the carry one clock later. The first term of a pass loads the sum
+instead of adding to it, and the finished sums of the previous pass are copied
+out on that clock and scanned one lag a clock while the next pass runs.
 
 The peak of ``|c|^2`` is found in lag order, and the first of equal values
 wins. A peak on a guard lag ends the search with ``o_align_fail`` and
@@ -403,10 +421,15 @@ longer lines up with D, and the chain keeps the flat pattern instead.
 
 While the alignment runs, ``o_cond`` shows no valid pair and ``o_cond_busy``
 stays low. Neither ``i_cond_start`` nor ``i_cap_start`` may be raised then,
-because the passes read the committed OBS bank and use the REF slot that the
-slip check of a capture would borrow. With N = 4,096 and a
-window of 16 lags the whole alignment takes 8,374 clocks, of which the three
-short passes and the gain pass take about 4,100.
+because the search and the passes read the committed OBS bank on the
+conditioning slots, and the slip check of a capture would borrow the REF one.
+
+The identification budget allows 15,000 clocks for the search, the
+refinement and the gain estimate. With N = 8,192 and a window of 256 lags
+they take 14,906 clocks from the ``i_align_start`` clock to the result, of
+which the search takes 8,780 (``make test-observation_unit``). The time does
+not depend on the data, apart from a few clocks of slot phase and of
+normalization in the refinement.
 
 Conditioned read stream
 -----------------------
@@ -447,11 +470,9 @@ Datapath
 
 #. The OBS sum is scaled by ``(S * 8 + L/2) >> log2(L)`` into a 17-bit sample
    with three bits below the ORx LSB, so 1.0 is 65536.
-#. The Farrow filter has six taps at offsets -2 to 3 and a cubic in the
-   fraction. Its coefficients are a least-squares fit over ``|f| <= 0.17``
-   of the sample rate, generated by ``scripts/gen_farrow_table.py`` into
-   ``ozk_farrow_pkg``. The taps are evaluated once per pass by Horner's rule
-   with 13 bits of the fraction and rounded to Q2.13.
+#. The Farrow filter weights six OBS samples at offsets -2 to 3. The
+   weights are cubics in the fraction, evaluated once per pass as given in
+   the next section.
 #. The filter output is rounded to Q2.16 and saturated.
 #. c is cut to a 14-bit mantissa and a shift on the start clock. The complex
    product is rounded to Q2.16 and saturated.
@@ -464,6 +485,43 @@ bit is low.
 Each multiplier in the stream is at most 17 x 15 or 18 x 14 bits. From the
 OBS word to ``obs_pair`` the path has 10 register stages, and REF and PLAY
 are delayed to match.
+
+Farrow taps
+~~~~~~~~~~~
+
+The filter output for sample ``i`` is ``F(i + mu) = sum_k w_k(mu) x(i + k)``
+over the offsets ``k`` = -2 to 3, with ``w_k(mu) = sum_p C(k, p) mu^p`` for
+``p`` = 0 to 3. The coefficients ``C`` are constants of the design, signed
+Q2.16 (1.0 is 65536) in 18 bits.
+
+=========  =======  =======  =======  =======
+Offset k   p = 0    p = 1    p = 2    p = 3
+=========  =======  =======  =======  =======
+-2         -31      5133     -6723    1596
+-1         93       -38292   56967    -18701
+0          65458    -16799   -96835   48151
+1          -26      66017    47617    -48151
+2          66       -19538   863      18701
+3          -25      3526     -1936    -1596
+=========  =======  =======  =======  =======
+
+They are the least-squares fit of ``exp(j 2 pi f mu)`` by
+``sum_k w_k(mu) exp(j 2 pi f k)`` over 241 frequencies evenly spaced on
+``|f| <= 0.17`` of the sample rate and 81 fractions evenly spaced on
+``[0, 1]``, real and imaginary parts weighted alike, each multiplied by
+65536 and rounded to the nearest integer. ``scripts/gen_farrow_table.py``
+computes them and writes the package ``ozk_farrow_pkg``.
+
+The weights are computed once per pass from the fraction register ``f``
+(``align_t.frac``, Q0.16) exactly as follows, where ``>>`` is an arithmetic
+shift and ``m = f >> 3`` holds the top 13 bits of the fraction.
+
+#. ``a = C(k, 3)``
+#. ``a = ((a * m) >> 13) + C(k, p)`` for ``p`` = 2, 1 and 0 in turn
+#. ``w_k = (a + 4) >> 3``, signed Q2.13
+
+For example, ``f`` = 19661 (0.3) gives the weights 118, -847, 6626, 2845,
+-652 and 102 over 8192, which sum to exactly 1.0.
 
 Alignment accuracy
 ~~~~~~~~~~~~~~~~~~
@@ -516,7 +574,6 @@ o_rep_index            out  [CAP_INDEX_W-1:0]                        OBS index o
 o_rep_first            out  logic                                    first pair of a repetition
 o_rep_last             out  logic                                    last pair of a repetition
 o_rep_decide           out  logic                                    decision clock
-i_rep_reject           in   [REJECT_REASONS-1:0]                     further reasons from outside, ORed in
 i_align_start          in   logic                                    start of the delay search, one clock
 i_search_window        in   search_window_t                          first lag and number of lags of the search
 o_align_busy           out  logic                                    search in progress
@@ -541,8 +598,6 @@ i_cap_pass_req         in   cap_req_t                                pass write 
 o_cap_pass_rsp         out  cap_rsp_t
 i_cap_apb_req          in   cap_req_t                                APB client
 o_cap_apb_rsp          out  cap_rsp_t
-i_cap_search_req       in   cap_req_t                                delay search client
-o_cap_search_rsp       out  cap_rsp_t
 i_cap_corr_req         in   cap_req_t                                correlator client
 o_cap_corr_rsp         out  cap_rsp_t
 o_slot                 out  [1:0]                                    slot counter
@@ -592,9 +647,10 @@ on every clock without an access.
 ==================  =========================================================  ==============================
 Case                Stimulus                                                   Result
 ==================  =========================================================  ==============================
-slots               random traffic on the five outside clients, 6,000 clocks   6,605 grants, worst wait 11
+slots               random traffic on the four outside clients, 6,000 clocks   5,698 grants, worst wait 7
 averaged            N = 1,024, L = 4, four slot phases, overrange on the last  1,024 sums exact in each phase
-                    pair of a repetition, a valid gap, a slip reason
+                    pair of a repetition, a valid gap, a slip reason forced
+                    on the slip check's output
 reject limit        overrange in every repetition, limit 2                     ERR_CAP_REJECTS on time
 blanking            one blanked 256-sample block, one straddling two blocks    first rejected, second kept
 watchdog            playback stops, CAP_WATCHDOG = 1,500                       ERR_CAP_WATCHDOG on time
@@ -609,6 +665,16 @@ slip, REF           the same with D = 9 known and REF preloaded                2
 slip, steady        N = 2,048, L = 8, D = 14 known, delay 14.3                 all kept, 2,048 sums exact
 noise gain          N = 1,024, L = 64, noise only, every check enabled,        all kept, gain 17.82 dB
                     gain within 0.5 dB of 18.06 dB
+slip threshold      the stepped capture of slip, REF, with                     17,866: all kept,
+                    CAP_SLIP_COHERENCE once just over and once just under the  17,177: 4 slips, ERR_CAP_REJECTS
+                    lag-0 coherence of the stepped repetitions (17,351 to
+                    17,688), in the same power of two as the lag-0 power
+search budget       N = 8,192, L = 1, window 40 to 295, delay 217.3,           14,906 clocks (limit 15,000),
+                    timed from i_align_start to the result                     estimate 217.2992
+half sample         N = 1,024, L = 8, delay 12.48 and 12.50, aligned on a      stored pattern, steady: all
+                    first capture, then a second capture with that             kept, step: 4 slips,
+                    alignment, steady or with a one-sample step before         ERR_CAP_REJECTS
+                    repetition 2, CAP_SLIP_COHERENCE 0.125
 RAM wrapper         1,024 x 288 and 600 x 64 on macro models, 40,000 clocks    77,579 reads exact
 ==================  =========================================================  ==============================
 

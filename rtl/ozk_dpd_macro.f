@@ -15,6 +15,7 @@ rtl/ozk_bank_mgr.sv
 rtl/ozk_err_log.sv
 rtl/ozk_regs_chain.sv
 rtl/ozk_regs_window.sv
+rtl/ozk_regs_global.sv
 rtl/ozk_regs.sv
 rtl/ozk_capture_mem.sv
 rtl/ozk_word_pack.sv
@@ -26,6 +27,7 @@ rtl/ozk_farrow.sv
 rtl/ozk_obs_gain.sv
 rtl/ozk_obs_cond.sv
 rtl/ozk_obs_slip.sv
+rtl/ozk_obs_search_stream.sv
 rtl/ozk_obs_search.sv
 rtl/ozk_obs_accumulator.sv
 rtl/ozk_obs_gain_est.sv
@@ -54,17 +56,24 @@ rtl/ozk_fp_rsqrt_seed.sv
 rtl/ozk_fp_rsqrt.sv
 rtl/ozk_fp_from_fixed.sv
 rtl/ozk_fp_to_fixed.sv
+rtl/ozk_solver_factor.sv
+rtl/ozk_solver_substitution.sv
+rtl/ozk_solver_theta.sv
+rtl/ozk_solver_check.sv
 rtl/ozk_solver_seq.sv
 rtl/ozk_solver.sv
 rtl/ozk_lut_gen.sv
 rtl/ozk_corr_reader.sv
 rtl/ozk_corr_basis.sv
+rtl/ozk_corr_scale.sv
 rtl/ozk_corr_lane.sv
 rtl/ozk_corr_tile.sv
 rtl/ozk_correlator.sv
 rtl/ozk_seq_timer.sv
 rtl/ozk_seq_ilc.sv
 rtl/ozk_seq_trial.sv
+rtl/ozk_seq_score.sv
+rtl/ozk_seq_own.sv
 rtl/ozk_seq_decide.sv
 rtl/ozk_seq_fit.sv
 rtl/ozk_seq.sv

@@ -14,6 +14,7 @@ rtl/ozk_bank_mgr.sv
 rtl/ozk_err_log.sv
 rtl/ozk_regs_chain.sv
 rtl/ozk_regs_window.sv
+rtl/ozk_regs_global.sv
 rtl/ozk_regs.sv
 rtl/ozk_capture_mem.sv
 rtl/ozk_word_pack.sv
@@ -25,6 +26,7 @@ rtl/ozk_farrow.sv
 rtl/ozk_obs_gain.sv
 rtl/ozk_obs_cond.sv
 rtl/ozk_obs_slip.sv
+rtl/ozk_obs_search_stream.sv
 rtl/ozk_obs_search.sv
 rtl/ozk_obs_accumulator.sv
 rtl/ozk_obs_gain_est.sv
@@ -52,9 +54,15 @@ rtl/ozk_fp_rsqrt_seed.sv
 rtl/ozk_fp_rsqrt.sv
 rtl/ozk_fp_from_fixed.sv
 rtl/ozk_fp_to_fixed.sv
+rtl/ozk_bin_fetch.sv
+rtl/ozk_bin_acc.sv
+rtl/ozk_bin_node.sv
+rtl/ozk_bin_fit.sv
 rtl/ozk_seq_timer.sv
 rtl/ozk_seq_ilc.sv
 rtl/ozk_seq_trial.sv
+rtl/ozk_seq_score.sv
+rtl/ozk_seq_own.sv
 rtl/ozk_seq_decide.sv
 rtl/ozk_seq.sv
 rtl/ozk_dpd.sv

@@ -193,10 +193,9 @@ package ozk_pkg;
     CLIENT_COND_OBS  = 4'd5,
     CLIENT_PASS_WR   = 4'd6,
     CLIENT_APB       = 4'd7,
-    CLIENT_SEARCH    = 4'd8,
-    CLIENT_CORR      = 4'd9
+    CLIENT_CORR      = 4'd8
   } cap_client_e;
-  localparam int CAP_CLIENTS = 10;
+  localparam int CAP_CLIENTS = 9;
 
   // conditioned read stream, observation to ILC engine, one pair a clock
   typedef struct packed {
@@ -278,7 +277,7 @@ package ozk_pkg;
   localparam int GRAM_TRIANGLE = COEFFS * (COEFFS + 1) / 2;
   localparam int GRAM_DEPTH = GRAM_TRIANGLE + COEFFS;
   localparam int GRAM_ADDR_W = 10;
-  localparam int COL_SHIFT_W = 6;
+  localparam int COL_SHIFT_W = 8;
   typedef logic signed [COL_SHIFT_W-1:0] col_shift_t;
 
   // correlator: 10 tile passes of H^H H, then the H^H r pass
@@ -407,6 +406,7 @@ package ozk_pkg;
     job_e job;
     logic [CHAIN_W-1:0] chain;
     logic use_ref;
+    logic slot_start;
   } job_cmd_t;
 
   typedef struct packed {
@@ -510,6 +510,7 @@ package ozk_pkg;
   localparam logic [15:0] REG_TIMER_INTERVAL = 16'h0088;
   localparam logic [15:0] REG_AUTO_CTRL = 16'h008C;
   localparam logic [15:0] REG_NMSE_ALARM = 16'h0090;
+  localparam logic [15:0] REG_CAP_REJECTS = 16'h0098;
   localparam logic [15:0] REG_LOG_STATUS = 16'h00A0;
   localparam logic [15:0] REG_LOG_DATA = 16'h00A4;
 
@@ -541,5 +542,20 @@ package ozk_pkg;
   localparam logic [15:0] WIN_CAP_SIZE = 16'h8000;
 
   localparam logic [31:0] ID_VALUE = 32'h4F5A_4450;
+
+  // capture-and-score steps of a job
+  typedef enum logic [1:0] {
+    STEP_REF      = 2'd0,
+    STEP_BASELINE = 2'd1,
+    STEP_LIVE     = 2'd2
+  } seq_step_e;
+
+  // answer of a capture or a pass to the sequencer step that started it
+  typedef struct packed {
+    logic busy;
+    logic done;
+    logic fail;
+    err_e err;
+  } seq_answer_t;
 
 endpackage

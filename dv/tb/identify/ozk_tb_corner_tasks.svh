@@ -70,6 +70,18 @@
     if (!log_has(code, phase)) fail($sformatf("%s: no log entry with code %0d in phase %0d", where, code, phase));
   endtask
 
+  // rejection counts of the last capture, one byte per reason
+  task automatic expect_rejects(input int overrange, input int gap, input int blanking, input int slip,
+                                input string where);
+    logic [31:0] word;
+    reg_read(REG_CAP_REJECTS, word);
+    info({where, "_rejects"}, $sformatf("%0d %0d %0d %0d", word[7:0], word[15:8], word[23:16], word[31:24]));
+    if (word != {8'(slip), 8'(blanking), 8'(gap), 8'(overrange)}) begin
+      fail($sformatf("%s: CAP_REJECTS overrange %0d, gap %0d, blanking %0d, slip %0d, expected %0d %0d %0d %0d",
+                     where, word[7:0], word[15:8], word[23:16], word[31:24], overrange, gap, blanking, slip));
+    end
+  endtask
+
   // an identification that commits bank 0, the live set the corner cases must keep
   task automatic commit_reference();
     err_e result;
@@ -176,6 +188,8 @@
   // baseline capture with the planned events, kept in OBS by an ABORT at the trial
   task automatic run_baseline_capture(output err_e result);
     int orx_delay;
+    int over_count;
+    int slip_count;
     orx_delay = u_plant.orx.delay;
     foreach (plan_repetition[n]) begin
       info("plan", $sformatf("%0d %0d %0d", plan_repetition[n], plan_pair[n], plan_kind[n]));
@@ -199,6 +213,13 @@
     if (abort_phase >= 0) fail("PHASE_TRIAL never seen, the baseline capture did not complete");
     if (result != ERR_ABORTED) fail($sformatf("baseline run ended with code %0d, expected the ABORT", result));
     if (log_has(ERR_CAP_REJECTS) || log_has(ERR_CAP_WATCHDOG)) fail("a capture failed in the baseline run");
+    over_count = 0;
+    slip_count = 0;
+    foreach (plan_kind[n]) begin
+      if (plan_kind[n] == EVENT_SLIP) slip_count++;
+      else if (n == 0 || plan_repetition[n] != plan_repetition[n-1]) over_count++;
+    end
+    expect_rejects(over_count, 0, 0, slip_count, "baseline");
     read_nmse("");
     tracing = 1'b0;
     dump_capture(CAP_MEM_REF, samples, "ref.txt");

@@ -35,6 +35,7 @@
     info("blanking", $sformatf("%0d %0d %0d", blank_cycle, job_end_cycle, result));
     if (blank_cycle == 0) fail("PHASE_CAPTURE never seen, nothing blanked");
     expect_job_error(result, ERR_CAP_REJECTS, PHASE_CAPTURE, "blanking");
+    expect_rejects(0, 0, REJECT_LIMIT + 1, 0, "blanking");
 
     // The limit is exceeded by the decision of rejected repetition limit + 1,
     // which cannot come before that many strides from the blanking, and must
@@ -67,6 +68,7 @@
     info("trip", $sformatf("%0d %0d %0d", blank_cycle, job_end_cycle, result));
     if (blank_cycle == 0) fail("PHASE_BASELINE never seen, no PA trip");
     expect_job_error(result, ERR_CAP_REJECTS, PHASE_BASELINE, "PA trip");
+    expect_rejects(0, 0, REJECT_LIMIT + 1, 0, "trip");
     expect_chain_kept("trip", 1'b1);
     finish($sformatf("blanking: code %0d after %0d clocks; PA trip: code %0d", ERR_CAP_REJECTS, clocks,
                      result), 1'b0);

@@ -3,6 +3,7 @@
   // ORx one sample late for one repetition of the baseline, then one-sample
   // slips between baseline and verification and between two ILC iterations
   task automatic test_slip();
+    localparam int REJECT_LIMIT = 3;
     err_e result;
     longint unsigned slip_cycle;
     int slip_iteration;
@@ -20,7 +21,7 @@
     set_ilc(2, 1'b0, 0, $clog2(samples), 0.75, 1.0);
     reg_write(REG_MARGIN, 32'(MARGIN_ONE));
     commit_reference();
-    reg_write(REG_CAP_REJECT_LIMIT, 32'd3);
+    reg_write(REG_CAP_REJECT_LIMIT, 32'(REJECT_LIMIT));
 
     // between baseline and verification
     keep_chain();
@@ -39,6 +40,7 @@
     if (slip_cycle == 0) fail("PHASE_TRIAL never seen, no slip before the verification");
     else u_plant.slip(-1);
     expect_job_error(result, ERR_CAP_REJECTS, PHASE_VERIFY, "slip before verification");
+    expect_rejects(0, 0, 0, REJECT_LIMIT + 1, "verify_slip");
     expect_chain_kept("verify_slip", 1'b1);
 
     // between ILC iterations 1 and 2
@@ -59,6 +61,7 @@
     if (slip_cycle == 0) fail("update pass of iteration 1 never seen, no slip between iterations");
     else u_plant.slip(-1);
     expect_job_error(result, ERR_CAP_REJECTS, PHASE_CAPTURE, "slip between iterations");
+    expect_rejects(0, 0, 0, REJECT_LIMIT + 1, "iteration_slip");
     if (slip_cycle != 0 && iteration_now != slip_iteration + 1) begin
       fail($sformatf("slip between iterations: slipped in the update of iteration %0d, job ended in iteration %0d",
                      slip_iteration, iteration_now));

@@ -54,7 +54,6 @@ module tb_observation;
   logic rep_first;
   logic rep_last;
   logic rep_decide;
-  logic [REJECT_REASONS-1:0] rep_reject;
   logic cond_start;
   cap_mem_e cond_play_buffer;
   logic [3:0] cond_log2_n;
@@ -126,7 +125,6 @@ module tb_observation;
       .o_rep_first          (rep_first),
       .o_rep_last           (rep_last),
       .o_rep_decide         (rep_decide),
-      .i_rep_reject         (rep_reject),
       .i_align_start        (align_start),
       .i_search_window      (search_window),
       .o_align_busy         (align_busy),
@@ -151,8 +149,6 @@ module tb_observation;
       .o_cap_pass_rsp       (ext_rsp[CLIENT_PASS_WR]),
       .i_cap_apb_req        (ext_req[CLIENT_APB]),
       .o_cap_apb_rsp        (ext_rsp[CLIENT_APB]),
-      .i_cap_search_req     (ext_req[CLIENT_SEARCH]),
-      .o_cap_search_rsp     (ext_rsp[CLIENT_SEARCH]),
       .i_cap_corr_req       (ext_req[CLIENT_CORR]),
       .o_cap_corr_rsp       (ext_rsp[CLIENT_CORR]),
       .o_slot               (slot)
@@ -173,6 +169,8 @@ module tb_observation;
   int abort_at = -1;
   int reject_at = -1;
   int align_at = -1;
+  int again_clocks = 0;
+  int again_at = -1;
 
   logic [STIM_W-1:0] stim[MAX_CLOCKS];
   logic [PRELOAD_W-1:0] preload[MAX_PRELOAD];
@@ -181,14 +179,15 @@ module tb_observation;
   int cond_file;
   int dump_file;
 
-  // slip reason held from the marked clock to the next decision
+  // The unit has no outside reject input, so a slip reason is forced onto the
+  // slip check's output from the marked clock to the next decision.
   int reject_cycle = -1;
 
   always @(posedge clk) begin
     if (!rst_n || rep_decide) begin
-      rep_reject <= '0;
+      release dut.slip_reject;
     end else if (reject_cycle >= 0 && int'(cycle) + 1 == reject_cycle) begin
-      rep_reject <= REJECT_REASONS'(1 << REJECT_SLIP);
+      force dut.slip_reject = 1'b1;
     end
   end
 
@@ -245,6 +244,9 @@ module tb_observation;
       search_delay <= int'(dut.search_delay);
       search_frac  <= int'(dut.search_frac);
     end
+    if (rst_n && event_file != 0 && (dut.search_done || dut.search_fail)) begin
+      $fwrite(event_file, "search %0d\n", cycle);
+    end
     if (rst_n && gain_extremes_valid) begin
       extremes_seen <= extremes_seen + 1;
       if (!align_done) $fatal(1, "gain extremes valid without alignment done");
@@ -255,11 +257,11 @@ module tb_observation;
   end
 
   // random traffic on the outside clients
-  localparam cap_client_e EXTERNAL[5] = '{
+  localparam int EXTERNAL_CLIENTS = 4;
+  localparam cap_client_e EXTERNAL[EXTERNAL_CLIENTS] = '{
       CLIENT_PLAYBACK,
       CLIENT_PASS_WR,
       CLIENT_APB,
-      CLIENT_SEARCH,
       CLIENT_CORR
   };
 
@@ -302,7 +304,7 @@ module tb_observation;
     return request;
   endfunction
 
-  for (genvar e = 0; e < 5; e++) begin : g_random
+  for (genvar e = 0; e < EXTERNAL_CLIENTS; e++) begin : g_random
     always @(posedge clk) begin
       if (!random_on) begin
         if (!random_req[EXTERNAL[e]].req || ext_rsp[EXTERNAL[e]].gnt) begin
@@ -366,6 +368,8 @@ module tb_observation;
     void'($value$plusargs("abort_at=%d", abort_at));
     void'($value$plusargs("reject_at=%d", reject_at));
     void'($value$plusargs("align_at=%d", align_at));
+    void'($value$plusargs("again=%d", again_clocks));
+    void'($value$plusargs("again_at=%d", again_at));
 
     cap_cfg = '0;
     align   = '0;
@@ -416,7 +420,7 @@ module tb_observation;
     grant_file = $fopen({dir, "/grants.txt"}, "w");
     event_file = $fopen({dir, "/events.txt"}, "w");
     cond_file = $fopen({dir, "/cond.txt"}, "w");
-    if (clocks > 0) $readmemh({dir, "/stim.hex"}, stim, 0, clocks - 1);
+    if (clocks + again_clocks > 0) $readmemh({dir, "/stim.hex"}, stim, 0, clocks + again_clocks - 1);
     if (preload_words > 0) $readmemh({dir, "/preload.hex"}, preload, 0, preload_words - 1);
 
     repeat (8) @(posedge clk);
@@ -482,6 +486,21 @@ module tb_observation;
       if (align_busy) $fatal(1, "alignment still busy after its result");
       repeat (4) @(posedge clk);
       if (extremes_seen > 1) $fatal(1, "gain extremes valid for more than one clock");
+      if (align_update.value.known) align = align_update.value;
+    end
+
+    // a second capture with the alignment just found
+    if (again_clocks > 0) begin
+      $fwrite(event_file, "again %0d\n", cycle + 1);
+      for (int line = clocks; line < clocks + again_clocks; line++) begin
+        drive(line);
+        cap_start <= line == clocks + again_at;
+        @(posedge clk);
+      end
+      cap_start  <= 1'b0;
+      play_valid <= 1'b0;
+      orx.valid  <= 1'b0;
+      do @(posedge clk); while (cap_busy);
     end
 
     // conditioned read stream

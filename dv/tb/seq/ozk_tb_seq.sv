@@ -111,7 +111,7 @@ module ozk_tb_seq
 
   // watchdog
   initial begin
-    if (!$value$plusargs("MAX_CLOCKS=%d", max_clocks)) max_clocks = 400000;
+    if (!$value$plusargs("MAX_CLOCKS=%d", max_clocks)) max_clocks = 2000000;
     if (!$value$plusargs("LOOP_DELAY=%d", loop_delay)) loop_delay = LOOP_DELAY;
     if (!$value$plusargs("COMPRESSION=%f", compression)) compression = COMPRESSION;
     if (!$value$plusargs("ITERATIONS=%d", iterations)) iterations = ITERATIONS;
@@ -166,10 +166,12 @@ module ozk_tb_seq
     sample_index = 0;
   end
 
+  logic slots_on = 1'b1;
+
   always @(posedge clk) begin
     for (int c = 0; c < CHAINS; c++) begin
       tx_valid[c] <= rst_n;
-      tx_slot[c] <= rst_n && (sample_index / 2) % 64'(SLOT_PAIRS) == 0;
+      tx_slot[c] <= rst_n && slots_on && (sample_index / 2) % 64'(SLOT_PAIRS) == 0;
       tx_pair[c][0] <= traffic_sample(sample_index, c);
       tx_pair[c][1] <= traffic_sample(sample_index + 1, c);
     end
@@ -228,6 +230,7 @@ module ozk_tb_seq
     penable = 1'b1;
     @(posedge clk);
     while (!pready) @(posedge clk);
+    write_done_cycle = cycle;
     rdata = prdata;
     error = pslverr;
     @(negedge clk);
@@ -236,6 +239,7 @@ module ozk_tb_seq
   endtask
 
   int failures;
+  longint unsigned write_done_cycle;
 
   task automatic write_reg(input logic [15:0] addr, input logic [31:0] value);
     logic [31:0] rdata;
@@ -289,6 +293,12 @@ module ozk_tb_seq
   task automatic run_job(input job_e job, input logic use_ref, output logic [31:0] status,
                          output logic [31:0] clocks);
     write_reg(REG_JOB_CMD, 32'(job) | (32'(CHAIN) << 4) | (32'(use_ref) << 8));
+    wait_job(status, clocks);
+  endtask
+
+  task automatic run_job_word(input logic [31:0] command, output logic [31:0] status,
+                              output logic [31:0] clocks);
+    write_reg(REG_JOB_CMD, command);
     wait_job(status, clocks);
   endtask
 
@@ -378,6 +388,31 @@ module ozk_tb_seq
     end
   end
 
+  // PLAY buffers read by the correlator, which reads PLAY only for H^H r
+  longint unsigned play_read_cycle[2];
+
+  always @(posedge clk) begin
+    if (!rst_n) play_read_cycle <= '{0, 0};
+    if (u_dut.cap_corr_req.req && u_dut.cap_corr_req.mem == CAP_MEM_PLAY0) begin
+      play_read_cycle[0] <= cycle;
+    end
+    if (u_dut.cap_corr_req.req && u_dut.cap_corr_req.mem == CAP_MEM_PLAY1) begin
+      play_read_cycle[1] <= cycle;
+    end
+  end
+
+  // u(k+1) goes to the PLAY buffer that u(k) is not in, starting from u1 in
+  // PLAY0, and the tracking pass writes PLAY0
+  task automatic check_rhs_buffer(input string job, input longint unsigned started,
+                                  input int buffer);
+    for (int b = 0; b < 2; b++) begin
+      if ((play_read_cycle[b] > started) != (b == buffer)) begin
+        $display("seq_smoke: %s fit read PLAY%0d %0s", job, b, b == buffer ? "never" : "as well");
+        failures++;
+      end
+    end
+  endtask
+
   // the plant's alignment programmed as known, with ALIGN_FIXED chosen
   task automatic program_alignment(input logic fixed);
     write_reg(REG_ILC_CTRL, ilc_ctrl | (32'(fixed) << ALIGN_FIXED_BIT));
@@ -394,6 +429,199 @@ module ozk_tb_seq
     read_reg(chain_reg(CHAIN, CH_ALIGN_GAIN_I), words[2]);
     read_reg(chain_reg(CHAIN, CH_ALIGN_GAIN_Q), words[3]);
     read_reg(chain_reg(CHAIN, CH_ALIGN_STEP), words[4]);
+  endtask
+
+  // REF_CAPTURE with JOB_CMD.SLOT_START, sent just after a slot strobe, so a
+  // capture from the next valid pair would not start on a slot
+  localparam int SLOT_START_BIT = 9;
+  localparam int SLOT_SAMPLES = 2 * SLOT_PAIRS;
+  localparam int CHECKED_SAMPLES = 8;
+
+  task automatic slot_start_capture(output string figures);
+    logic [31:0] status;
+    logic [31:0] clocks;
+    logic [31:0] word;
+    iq_t ref_sample[CHECKED_SAMPLES];
+    iq_t expected;
+    longint unsigned slot_index;
+    int mismatches;
+    do @(posedge clk); while (!tx_slot[CHAIN]);
+    slot_index = sample_index / SLOT_SAMPLES;
+    repeat (16) @(posedge clk);
+    run_job_word(32'(JOB_REF_CAPTURE) | (32'(CHAIN) << 4) | (32'd1 << SLOT_START_BIT), status,
+                 clocks);
+    if (status[20:16] != 5'd0) begin
+      $display("seq_smoke: REF_CAPTURE from a slot strobe ended with code %0d", status[20:16]);
+      failures++;
+    end
+    check_log(ERR_NONE, "REF_CAPTURE from a slot strobe");
+    write_reg(REG_CAP_WINDOW_PAGE, 32'(CAP_MEM_REF));
+    for (int n = 0; n < CHECKED_SAMPLES; n++) begin
+      read_reg(WIN_CAP_BASE + 16'(8 * n), word);
+      ref_sample[n].i = word[15:0];
+      read_reg(WIN_CAP_BASE + 16'(8 * n + 4), word);
+      ref_sample[n].q = word[15:0];
+    end
+
+    // REF sample 0 must be lane 0 of the first slot pair after the command
+    mismatches = 0;
+    for (int n = 0; n < CHECKED_SAMPLES; n++) begin
+      expected = traffic_sample((slot_index + 1) * SLOT_SAMPLES + 64'(n), CHAIN);
+      if (ref_sample[n] != expected) mismatches++;
+    end
+    if (mismatches != 0) begin
+      $display(
+          "seq_smoke: REF from a slot strobe differs from the slot start in %0d of %0d samples",
+          mismatches, CHECKED_SAMPLES);
+      failures++;
+    end
+    figures = $sformatf(
+        "REF_CAPTURE from a slot strobe in %0d clocks, %0d of %0d samples off",
+        clocks,
+        mismatches,
+        CHECKED_SAMPLES
+    );
+  endtask
+
+  // ABORT bound, ABORT_FIXED + W + R clocks from the edge that completes the
+  // JOB_CMD write to the first edge with o_irq high
+  localparam int ABORT_FIXED = 256;
+  localparam int SOLVE_BUDGET = 35000;
+  localparam int SEARCH_PASS_BOUND = 5000;
+  localparam int SEARCH_PASS_LAGS = 16;
+  localparam int REFINE_BOUND = 4000;
+  localparam int STROBE_TIMEOUT_SWEEP = 6000;
+
+  function automatic longint abort_bound(job_e job, phase_e phase, int search_lags,
+                                         longint strobe_timeout);
+    longint pairs;
+    longint wait_clocks;
+    longint restore_clocks;
+    pairs = 64'd1 << (log2_n - 1);
+    wait_clocks = 0;
+    restore_clocks = 0;
+    case (phase)
+      PHASE_INIT, PHASE_UPDATE, PHASE_VERIFY: wait_clocks = pairs;
+      PHASE_ALIGN: begin
+        wait_clocks = SEARCH_PASS_BOUND * ((search_lags + 2 + SEARCH_PASS_LAGS - 1) / SEARCH_PASS_LAGS)
+            + pairs + REFINE_BOUND;
+      end
+      PHASE_FIT, PHASE_SOLVE, PHASE_LUT: wait_clocks = SOLVE_BUDGET;
+      PHASE_BASELINE: wait_clocks = job == JOB_IDENTIFY ? SOLVE_BUDGET : pairs;
+      PHASE_RESTORE: wait_clocks = job == JOB_TRACK ? 0 : pairs;
+      default: wait_clocks = 0;
+    endcase
+    if (job == JOB_TRACK && phase inside {PHASE_TRIAL, PHASE_VERIFY, PHASE_DECIDE, PHASE_RESTORE}) begin
+      restore_clocks = strobe_timeout;
+    end
+    return ABORT_FIXED + wait_clocks + restore_clocks;
+  endfunction
+
+  // starts the job, sends ABORT a few clocks into the given phase and checks
+  // the time to the interrupt against the bound
+  task automatic abort_in_phase(input job_e job, input logic use_ref, input phase_e phase,
+                                input int search_lags, input longint strobe_timeout,
+                                output int clocks_taken, output logic seen);
+    logic [31:0] status;
+    logic [31:0] clocks;
+    logic [1:0] live;
+    longint unsigned started;
+    longint unsigned sent;
+    longint bound;
+    string what;
+    what = $sformatf("ABORT of job %0d in phase %0d", job, phase);
+    clocks_taken = 0;
+    write_reg(REG_JOB_CMD, 32'(job) | (32'(CHAIN) << 4) | (32'(use_ref) << 8));
+    started = cycle;
+    seen = 1'b0;
+    while (u_dut.job_status.busy || cycle < started + 4) begin
+      @(posedge clk);
+      if (u_dut.job_status.busy && u_dut.job_status.phase == phase) begin
+        seen = 1'b1;
+        break;
+      end
+    end
+    if (seen) begin
+      repeat (3) @(posedge clk);
+      write_reg(REG_JOB_CMD, 32'(JOB_ABORT));
+      sent = write_done_cycle;
+      while (!irq) @(posedge clk);
+      clocks_taken = int'(cycle - sent);
+      bound = abort_bound(job, phase, search_lags, strobe_timeout);
+      if (longint'(clocks_taken) > bound) begin
+        $display("seq_smoke: %s took %0d clocks, bound %0d", what, clocks_taken, bound);
+        failures++;
+      end
+    end
+    wait_job(status, clocks);
+    if (!seen) begin
+      $display("seq_smoke: job %0d never showed phase %0d, result %0d", job, phase, status[20:16]);
+    end
+    if (seen && phase != PHASE_RESTORE && phase != PHASE_DECIDE &&
+        status[20:16] != 5'(ERR_ABORTED)) begin
+      $display("seq_smoke: %s ended with code %0d", what, status[20:16]);
+      failures++;
+    end
+    if (status[20:16] == 5'(ERR_ABORTED)) begin
+      check_log(ERR_ABORTED, what);
+    end else begin
+      read_reg(REG_LOG_STATUS, status);
+      for (int entry = 0; entry < int'(status[4:0]); entry++) read_reg(REG_LOG_DATA, clocks);
+    end
+    check_live(what, live);
+  endtask
+
+  // ABORT in every phase of IDENTIFY, then of TRACK with the slot strobes stopped
+  task automatic abort_sweep(output string figures);
+    int clocks_taken;
+    logic seen;
+    logic [15:0] identify_phases;
+    logic [15:0] track_phases;
+    logic [15:0] seen_phases;
+    figures = "";
+    write_reg(REG_ILC_CTRL, ilc_ctrl);
+    write_reg(REG_CAP_SEARCH_WINDOW, 32'(loop_delay - SEARCH_MARGIN) | (32'(SEARCH_LAGS) << 16));
+    seen_phases = '0;
+    for (int phase = PHASE_REF; phase <= PHASE_RESTORE; phase++) begin
+      abort_in_phase(JOB_IDENTIFY, 1'b0, phase_e'(phase), SEARCH_LAGS, 0, clocks_taken, seen);
+      seen_phases[phase] = seen;
+      if (seen) figures = {figures, $sformatf(" I%0d:%0d", phase, clocks_taken)};
+    end
+
+    // solve and LUT build may hide under the baseline, every other phase must show
+    identify_phases = '0;
+    foreach (identify_phases[phase]) begin
+      identify_phases[phase] = phase inside {PHASE_REF, PHASE_SETTLE, PHASE_INIT, PHASE_CAPTURE,
+          PHASE_ALIGN, PHASE_UPDATE, PHASE_BASELINE, PHASE_TRIAL, PHASE_VERIFY, PHASE_DECIDE,
+          PHASE_RESTORE};
+    end
+    if ((seen_phases & identify_phases) != identify_phases) begin
+      $display("seq_smoke: IDENTIFY showed phases 0x%04h to abort, expected 0x%04h", seen_phases,
+               identify_phases);
+      failures++;
+    end
+
+    program_alignment(1'b1);
+    write_reg(REG_STROBE_TIMEOUT, 32'(STROBE_TIMEOUT_SWEEP));
+    slots_on = 1'b0;
+    seen_phases = '0;
+    for (int phase = PHASE_REF; phase <= PHASE_RESTORE; phase++) begin
+      abort_in_phase(JOB_TRACK, 1'b0, phase_e'(phase), SEARCH_LAGS, STROBE_TIMEOUT_SWEEP,
+                     clocks_taken, seen);
+      seen_phases[phase] = seen;
+      if (seen) figures = {figures, $sformatf(" T%0d:%0d", phase, clocks_taken)};
+    end
+    slots_on = 1'b1;
+    track_phases = '0;
+    foreach (track_phases[phase]) begin
+      track_phases[phase] = phase inside {PHASE_CAPTURE, PHASE_UPDATE, PHASE_FIT, PHASE_SOLVE,
+          PHASE_LUT, PHASE_TRIAL, PHASE_VERIFY, PHASE_DECIDE, PHASE_RESTORE};
+    end
+    if (seen_phases != track_phases) begin
+      $display("seq_smoke: TRACK showed phases 0x%04h to abort, expected 0x%04h", seen_phases,
+               track_phases);
+      failures++;
+    end
   endtask
 
   // REF_CAPTURE, IDENTIFY, MONITOR, TRACK and an ABORT on the Macro datapath
@@ -416,6 +644,9 @@ module ozk_tb_seq
     real estimated_delay;
     int starts_before;
     logic [31:0] log_word;
+    string abort_figures;
+    longint unsigned job_started;
+    string slot_figures;
 
     // The first identification estimates the alignment itself, starting from
     // registers that hold no alignment.
@@ -429,8 +660,10 @@ module ozk_tb_seq
     if (status[20:16] != 5'd0) failures++;
     check_log(ERR_NONE, "REF_CAPTURE");
 
+    job_started = cycle;
     run_job(JOB_IDENTIFY, !$test$plusargs("OWN_REF"), status, clocks);
     identify_clocks = clocks;
+    check_rhs_buffer("IDENTIFY", job_started, iterations % 2);
     $display("seq_smoke: IDENTIFY result %0d in %0d clocks", status[20:16], clocks);
     if (status[20:16] != 5'd0) failures++;
     check_log(ERR_NONE, "IDENTIFY");
@@ -467,7 +700,9 @@ module ozk_tb_seq
 
     // tracking commits or rolls back, and either way the chain stays live
     live_before = live;
+    job_started = cycle;
     run_job(JOB_TRACK, 1'b0, status, clocks);
+    check_rhs_buffer("TRACK", job_started, 0);
     read_nmse(1'b1, track_db);
     $display("seq_smoke: TRACK result %0d in %0d clocks, candidate NMSE %.1f dB", status[20:16],
              clocks, track_db);
@@ -594,6 +829,12 @@ module ozk_tb_seq
       failures++;
     end
 
+    slot_start_capture(slot_figures);
+    $display("seq_smoke: %s", slot_figures);
+
+    abort_sweep(abort_figures);
+    $display("seq_smoke: ABORT clocks by job and phase%s", abort_figures);
+
     summary = $sformatf(
         "IDENTIFY committed in %0d clocks with delay %.4f estimated (plant %0d), NMSE bypass %.1f dB, candidate %.1f dB, monitor %.1f dB, track %.1f dB, verify %.1f dB, abort after %0d clocks",
         identify_clocks,
@@ -612,34 +853,48 @@ module ozk_tb_seq
   task automatic small_sequence();
     logic [31:0] status;
     logic [31:0] clocks;
-    logic [31:0] value;
-    logic [31:0] log_word;
+    logic [1:0] live;
+    real bypass_db;
+    real live_db;
+    real cand_db;
     real monitor_db;
+
+    // bypass score first
+    run_job(JOB_MONITOR, 1'b0, status, clocks);
+    read_nmse(1'b0, bypass_db);
+    if (status[20:16] != 5'd0) failures++;
+    check_log(ERR_NONE, "bypass MONITOR");
 
     run_job(JOB_REF_CAPTURE, 1'b0, status, clocks);
     if (status[20:16] != 5'd0) failures++;
     check_log(ERR_NONE, "REF_CAPTURE");
 
+    // the bin fitter takes the place of the correlator and solver
     run_job(JOB_IDENTIFY, 1'b1, status, clocks);
-    read_reg(REG_LOG_DATA, log_word);
-    if (status[20:16] != 5'(ERR_REFUSED_WRITE) || log_word[4:0] != 5'(ERR_REFUSED_WRITE) ||
-        log_word[15:12] != 4'(PHASE_FIT) || log_word[31] != 1'b1) begin
-      $display("seq_smoke: Small-cell IDENTIFY result %0d, log 0x%08h", status[20:16], log_word);
+    $display("seq_smoke: Small-cell IDENTIFY result %0d in %0d clocks", status[20:16], clocks);
+    if (status[20:16] != 5'd0) failures++;
+    check_log(ERR_NONE, "IDENTIFY");
+    check_live("IDENTIFY", live);
+    read_nmse(1'b0, live_db);
+    read_nmse(1'b1, cand_db);
+    if (!(cand_db < live_db - 1.0)) begin
+      $display("seq_smoke: candidate NMSE %.1f dB not 1 dB below %.1f dB", cand_db, live_db);
       failures++;
     end
-    check_log(ERR_NONE, "IDENTIFY");
 
+    // live capture through the committed set
     run_job(JOB_MONITOR, 1'b0, status, clocks);
     read_nmse(1'b0, monitor_db);
-    if (status[20:16] != 5'd0 || !(monitor_db < -20.0)) failures++;
-    check_log(ERR_NONE, "MONITOR");
-    read_reg(chain_reg(CHAIN, CH_STATUS), value);
-    if (value[1:0] != 2'(SEL_BYPASS) || u_dut.src_play != '0) begin
-      $display("seq_smoke: Small-cell chain status 0x%08h after MONITOR", value);
+    if (status[20:16] != 5'd0 || !(monitor_db < cand_db + 6.0) || !(monitor_db < bypass_db - 6.0))
+    begin
+      $display("seq_smoke: Small-cell MONITOR result %0d, %.1f dB, bypass %.1f dB", status[20:16],
+               monitor_db, bypass_db);
       failures++;
     end
-    summary = $sformatf("Small-cell IDENTIFY refused in phase FIT, bypass MONITOR NMSE %.1f dB",
-                        monitor_db);
+    check_log(ERR_NONE, "MONITOR");
+    summary = $sformatf(
+        "Small-cell IDENTIFY committed, candidate %.1f dB, MONITOR %.1f dB against bypass %.1f dB",
+        cand_db, monitor_db, bypass_db);
   endtask
 
   initial begin
