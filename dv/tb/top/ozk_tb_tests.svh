@@ -21,12 +21,27 @@
 `include "ozk_tb_align_tasks.svh"
 `include "ozk_tb_identify_tests.svh"
 `OZK_TB_TEST("abort", test_abort())
+
+`include "ozk_tb_test_abort_phases.svh"
+`OZK_TB_TEST("abort_phases", test_abort_phases())
+
 `OZK_TB_TEST("average", test_average())
 `OZK_TB_TEST("bitexact", test_bitexact())
+
+`include "ozk_tb_test_blanking.svh"
+`OZK_TB_TEST("blanking", test_blanking())
+
 `OZK_TB_TEST("clocks", test_clocks())
 `OZK_TB_TEST("diverge", test_diverge())
 `OZK_TB_TEST("gain", test_identify(1'b1))
 `OZK_TB_TEST("linear", test_identify(1'b0))
+
+`include "ozk_tb_test_narrowband.svh"
+`OZK_TB_TEST("narrowband", test_narrowband())
+
+`include "ozk_tb_test_overrange.svh"
+`OZK_TB_TEST("overrange", test_overrange())
+
 `OZK_TB_TEST("rollback", test_rollback())
 `OZK_TB_TEST("selection", test_selection())
 
@@ -49,5 +64,15 @@
 
 `include "ozk_tb_test_step_bound.svh"
 `OZK_TB_TEST("step_bound", test_step_bound())
+
+`include "ozk_tb_test_slip.svh"
+`OZK_TB_TEST("slip", test_slip())
+
+`include "ozk_tb_test_slip_half.svh"
+`OZK_TB_TEST("slip_half48", test_slip_half(0.48))
+`OZK_TB_TEST("slip_half50", test_slip_half(0.50))
+
+`include "ozk_tb_test_swap_strobe.svh"
+`OZK_TB_TEST("swap_strobe", test_swap_strobe())
 
 `endif

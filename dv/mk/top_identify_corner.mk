@@ -1,0 +1,30 @@
+# corner-case tests on the Macro build of the top-level harness
+
+$(eval $(call identify_rule,abort_phases,3000000))
+$(eval $(call identify_rule,blanking,1000000))
+$(eval $(call identify_rule,narrowband,1000000))
+$(eval $(call identify_rule,swap_strobe,800000))
+
+CORNER_INPUTS := $(IDENTIFY_INPUTS) $(IDENTIFY_CASES)/corner_tone_2048.hex $(IDENTIFY_CASES)/corner_tone.txt
+
+# $(1) test, $(2) cycle limit, scored by score_corner.py
+define corner_rule
+TESTS += identify_$(1)
+
+.PHONY: test-identify_$(1)
+test-identify_$(1): $(TOP_TB_MACRO) $(CORNER_INPUTS)
+	@rm -rf $(IDENTIFY_DIR)/$(1) && mkdir -p $(IDENTIFY_DIR)/$(1)
+	cd $(IDENTIFY_DIR)/$(1) && set -o pipefail && $(abspath $(TOP_TB_MACRO)) +TEST=$(1) +NAME=identify_$(1) \
+	  +CASES=$(abspath $(IDENTIFY_CASES)) +MAX_CYCLES=$(2) $(IDENTIFY_RUN_FLAGS) 2>&1 | tee sim.log
+	$(PYTHON) dv/tb/identify/score_corner.py $(1) $(IDENTIFY_DIR)/$(1)
+endef
+
+$(eval $(call corner_rule,overrange,400000))
+$(eval $(call corner_rule,slip,1200000))
+$(eval $(call corner_rule,slip_half48,400000))
+$(eval $(call corner_rule,slip_half50,400000))
+
+# regenerates the committed tone case; the tests use the committed files
+.PHONY: corner-cases
+corner-cases:
+	$(PYTHON) $(IDENTIFY_CASES)/corner_cases.py --out $(IDENTIFY_CASES)
