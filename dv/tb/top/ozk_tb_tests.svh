@@ -15,6 +15,20 @@
 `include "ozk_tb_test_reset.svh"
 `OZK_TB_TEST("reset", test_reset())
 
+// Small-cell only
+`ifdef OZK_TB_SMALL
+
+`include "ozk_tb_test_small_identify.svh"
+`OZK_TB_TEST("small_identify", test_small_identify())
+
+`include "ozk_tb_test_small_swaps.svh"
+`OZK_TB_TEST("small_swaps", test_small_swaps())
+
+`include "ozk_tb_test_small_track.svh"
+`OZK_TB_TEST("small_track", test_small_track())
+
+`endif
+
 // Macro only
 `ifndef OZK_TB_SMALL
 

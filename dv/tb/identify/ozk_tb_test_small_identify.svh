@@ -1,0 +1,106 @@
+  // Small-cell identification and tracking on a memoryless PA with the 10-bit ORx
+
+  localparam int SMALL_LOG2_L = 3;
+  localparam int SMALL_ITERATIONS = 6;
+  localparam real SMALL_MU = 0.5;
+
+  task automatic small_bring_up();
+    chain = 0;
+    open_files();
+    configure_plant(1'b0, 40.0, 40, 0.3, 0.9, 30.0);
+    load_signal(2048, 1'b0);
+    tracing = 1'b1;
+    repeat (200) @(posedge clk);
+    reg_write(REG_IRQ_ENABLE, 32'h3);
+    write_alignment(chain, 1.0 / j_max);
+    set_ilc(SMALL_ITERATIONS, 1'b0, SMALL_LOG2_L, $clog2(samples), 0.75, 1.0);
+    reg_write(REG_CAP_SETTLE, 32'd256);
+    reg_write(REG_TRACK_MU, $shortrealtobits(shortreal'(SMALL_MU)));
+    reg_write(REG_MARGIN, 32'(MARGIN_ONE));
+    info("mu", $sformatf("%.9f", SMALL_MU));
+    info("amp_threshold", "1024");
+    info("margin", $sformatf("%0d", MARGIN_ONE));
+  endtask
+
+  // bypass traffic, REF_CAPTURE, then IDENTIFY on that REF with its LUT read in PHASE_VERIFY
+  task automatic small_identify_sequence();
+    err_e result;
+    logic [31:0] status;
+    small_bring_up();
+    run_traffic(samples, "bypass");
+
+    clear_hooks();
+    start_job(JOB_REF_CAPTURE, chain);
+    wait_job(40000, 1'b1, result);
+    info("ref_result", $sformatf("%0d", result));
+    if (result != ERR_NONE) fail($sformatf("REF_CAPTURE ended with code %0d", result));
+    if (!last_irq_status[IRQ_JOB_DONE]) fail("REF_CAPTURE raised no JOB_DONE");
+
+    clear_hooks();
+    lut_pending = 1'b1;
+    lut_path = "lut_identify.txt";
+    start_job(JOB_IDENTIFY, chain, 1'b1);
+    wait_job(400000, 1'b1, result);
+    info("result", $sformatf("%0d", result));
+    info("job_clocks", $sformatf("%0d", last_job_clocks));
+    if (result != ERR_NONE) fail($sformatf("IDENTIFY ended with code %0d", result));
+    if (!last_irq_status[IRQ_JOB_DONE]) fail("IDENTIFY raised no JOB_DONE");
+    if (lut_pending) fail("IDENTIFY never showed PHASE_VERIFY, LUT not read");
+    else if (!lut_read_in_verify) fail("LUT read back did not finish inside PHASE_VERIFY");
+    expect_idle_chain(SEL_BANK0, "identify");
+    chain_status(status);
+    if (bank_state_e'(status[5:4]) != BANK_COMMITTED) fail("bank 0 is not committed");
+    read_nmse("identify_");
+    read_log();
+
+    dump_capture(CAP_MEM_REF, samples, "ref.txt");
+    dump_capture(CAP_MEM_PLAY0, samples, "play0.txt");
+    dump_capture(CAP_MEM_PLAY1, samples, "play1.txt");
+    run_traffic(2 * samples, "traffic");
+  endtask
+
+  // Each TRACK reads its candidate in PHASE_VERIFY. Its x is not dumped
+  // because the verification capture overwrites REF before a dump could end.
+  task automatic small_track_sequence(input int tracks);
+    err_e result;
+    logic [31:0] status;
+    string prefix;
+
+    // gain and phase drift, settled before the first TRACK
+    u_plant.pa[chain].drift(-0.8, 6.0, 2000.0);
+    info("drift", "-0.8 6.0 2000");
+    run_traffic(6 * samples, "settle");
+    run_traffic(2 * samples, "drifted");
+
+    for (int n = 1; n <= tracks; n++) begin
+      prefix = $sformatf("track%0d_", n);
+      clear_hooks();
+      lut_pending = 1'b1;
+      lut_path = {prefix, "lut.txt"};
+      start_job(JOB_TRACK, chain);
+      wait_job(200000, 1'b1, result);
+      info({prefix, "result"}, $sformatf("%0d", result));
+      info({prefix, "start"}, $sformatf("%0d", job_start_cycle));
+      info({prefix, "end"}, $sformatf("%0d", job_end_cycle));
+      if (result != ERR_NONE && result != ERR_NOT_BETTER) begin
+        fail($sformatf("TRACK %0d ended with code %0d", n, result));
+      end
+      if (lut_pending) fail($sformatf("TRACK %0d never showed PHASE_VERIFY, LUT not read", n));
+      else if (!lut_read_in_verify) fail($sformatf("TRACK %0d LUT read back ended after PHASE_VERIFY", n));
+      chain_status(status);
+      info({prefix, "status"}, $sformatf("%h", status));
+      if (status[13:12] != TRIAL_IDLE) fail($sformatf("TRACK %0d: trial state %0d", n, status[13:12]));
+      if (status[21]) fail($sformatf("TRACK %0d: a job still owns the chain", n));
+      read_nmse(prefix);
+      read_log();
+      info({prefix, "not_better_logged"}, $sformatf("%0d", log_has(ERR_NOT_BETTER, PHASE_DECIDE)));
+      dump_capture(CAP_MEM_PLAY0, samples, {prefix, "play0.txt"});
+      run_traffic(2 * samples, {prefix, "traffic"});
+    end
+  endtask
+
+  task automatic test_small_identify();
+    small_identify_sequence();
+    tracing = 1'b0;
+    finish($sformatf("IDENTIFY in %0d clocks", last_job_clocks), 1'b1);
+  endtask

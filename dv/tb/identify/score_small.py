@@ -1,0 +1,358 @@
+#!/usr/bin/env python3
+"""Scores the Small-cell identification, tracking and swap tests against the reference model."""
+import os
+import sys
+
+import numpy as np
+
+import score_identify as common
+from ozk_model import actuator, bin_fit, metrics
+from ozk_model.constants import ACT_LATENCY, SEL_BANK0
+
+PEAK_LIMIT = 32767
+LIMITER_OFFSET = 20
+GUARD_OFFSET = 25
+LUT_NODES = 64
+ERR_NONE = 0
+ERR_NOT_BETTER = 12
+MARGIN_ONE = 4096
+MU_ONE = 65536
+
+# targets of the specification
+CLOSED_LOOP_TARGET_DB = -40.0
+ACTUATOR_TARGET_DB = -60.0
+LATENCY_LIMIT = 32
+
+# lags tried when the latency is fitted from the record
+LATENCY_SEARCH = range(0, 48)
+
+
+def read_lut(run, name):
+    lut = [None] * LUT_NODES
+    for line in open(run.path(name)):
+        branch, node, value_i, value_q = (int(v) for v in line.split())
+        if branch == 0:
+            lut[node] = (common.signed(value_i, 16), common.signed(value_q, 16))
+    if any(entry is None for entry in lut):
+        raise ValueError(f"{name} does not hold all {LUT_NODES} nodes of branch 0")
+    return lut
+
+
+def int_pairs(samples):
+    return [(int(v.real), int(v.imag)) for v in samples]
+
+
+def lut_errors(seen, expected):
+    return [n for n in range(LUT_NODES) if tuple(seen[n]) != tuple(expected[n])]
+
+
+def actuator_outputs(lut, pairs):
+    """Bit-exact and double-precision outputs of a one-branch bank 0 holding lut, per input pair."""
+    writes = LUT_NODES
+    clocks = writes + len(pairs)
+    stim = actuator.Stimulus(clocks=clocks, branches=1)
+    for node in range(LUT_NODES):
+        stim.wr_valid[node] = 1
+        stim.wr_node[node] = node
+        stim.wr_i[node], stim.wr_q[node] = lut[node]
+    stim.valid[writes:] = 1
+    stim.pair[writes:, :, 0] = pairs.real.astype(np.int64)
+    stim.pair[writes:, :, 1] = pairs.imag.astype(np.int64)
+    expected = actuator.simulate(stim, force=SEL_BANK0)
+    limit = np.full(clocks, PEAK_LIMIT, np.int64)
+    out, _, _ = actuator.finish(expected, limit, LIMITER_OFFSET, GUARD_OFFSET)
+    exact = out[writes:, :, 0] + 1j * out[writes:, :, 1]
+    double = actuator.finish_float(expected, PEAK_LIMIT)[writes:]
+    return exact, double
+
+
+def segment_rows(run, trace, key, margin=64):
+    first = run.value(f"{key}_first", int)
+    last = run.value(f"{key}_last", int)
+    return common.rows_between(trace, first + margin, last - ACT_LATENCY - 8)
+
+
+def fit_latency(trace, rows, expected):
+    """Lags at which every valid input pair of rows leaves as expected."""
+    found = []
+    for lag in LATENCY_SEARCH:
+        if rows[-1] + lag >= len(trace["cycle"]):
+            break
+        out = rows + lag
+        if not np.all(trace["dac_valid"][out]):
+            continue
+        if np.all(trace["dac"][out] == expected):
+            found.append(lag)
+    return found
+
+
+def identify_model(run):
+    ref = common.read_samples(run.path("ref.txt"))
+    iterations = run.value("iterations", int)
+    u_star = common.read_samples(run.path(f"play{iterations % 2}.txt"))
+    result = bin_fit.fit(bin_fit.node_sums(int_pairs(ref), int_pairs(u_star)))
+    return ref, result
+
+
+def decision(run, prefix):
+    """Commit or not by the rule of the register description, from the norm registers."""
+    cand_err, cand_ref = common.norm_pair(run.value(f"{prefix}nmse_cand"))
+    live_err, live_ref = common.norm_pair(run.value(f"{prefix}nmse_live"))
+    margin = run.value("margin", int) / MARGIN_ONE
+    commit = cand_err * live_ref * margin <= live_err * cand_ref
+    return commit, common.ratio_db(live_err, live_ref), common.ratio_db(cand_err, cand_ref)
+
+
+def score_identify(run, trace):
+    figures = []
+    run.check(run.value("ref_result", int) == ERR_NONE, f"REF_CAPTURE ended with code {run.value('ref_result')}")
+    run.check(run.value("result", int) == ERR_NONE, f"IDENTIFY ended with code {run.value('result')}")
+
+    ref, result = identify_model(run)
+    lut = read_lut(run, "lut_identify.txt")
+    if run.check(result is not None, "the model fit has no filled node"):
+        expected, slope, saturated, source = result
+        wrong = lut_errors(lut, expected)
+        filled = sum(1 for n, s in enumerate(source) if s == n)
+        run.check(not wrong, f"{len(wrong)} of 64 LUT entries differ from the model's bin fit, nodes {wrong[:8]}")
+        for n in wrong[:4]:
+            print(f"node {n}: read {lut[n]}, model {expected[n]}")
+        figures.append(f"LUT {64 - len(wrong)} of 64 equal to the model's bin fit "
+                       f"({filled} filled, {saturated} saturated)")
+
+    _, live_db, cand_db = decision(run, "identify_")
+    figures.append(f"NMSE registers baseline {live_db:.2f} dB, candidate {cand_db:.2f} dB")
+
+    nmse, lag, aclr = common.closed_loop(trace, run.value("traffic_first", int), run.value("traffic_last", int))
+    run.check(nmse <= CLOSED_LOOP_TARGET_DB,
+              f"closed-loop NMSE {nmse:.2f} dB above the specification's {CLOSED_LOOP_TARGET_DB:.0f} dB")
+    run.check(lag == 0, f"PA output best aligned at {lag} samples from the true delay")
+    figures.append(f"closed loop {nmse:.2f} dB (limit {CLOSED_LOOP_TARGET_DB:.0f} dB), ACLR {aclr:.1f} dB")
+
+    rows = segment_rows(run, trace, "traffic")
+    exact, double = actuator_outputs(lut, trace["tx"][rows])
+    measured = trace["dac"][rows + ACT_LATENCY]
+    mismatches = int(np.count_nonzero(np.any(measured != exact, axis=1)))
+    run.check(mismatches == 0, f"{mismatches} of {len(rows)} DAC pairs differ from the bit-exact model")
+    actuator_db = metrics.nmse_db(measured.reshape(-1), double.reshape(-1))
+    run.check(actuator_db <= ACTUATOR_TARGET_DB,
+              f"actuator NMSE {actuator_db:.2f} dB against double precision, limit {ACTUATOR_TARGET_DB:.0f} dB")
+    figures.append(f"{len(rows)} traffic pairs {'exact' if mismatches == 0 else f'with {mismatches} mismatches'}, "
+                   f"actuator {actuator_db:.2f} dB against double precision")
+    return "; ".join(figures)
+
+
+def live_x(run, trace, play0):
+    """The live capture's x as the rotation of one traffic period that correlates best with the error."""
+    rows = segment_rows(run, trace, "drifted", margin=0)
+    period = len(play0)
+    signal = trace["tx"][rows[:period // 2]].reshape(-1)
+    spectrum = np.fft.fft(play0) * np.conj(np.fft.fft(signal))
+    correlation = np.abs(np.fft.ifft(spectrum))
+    # ifft index k gives sum play0[n] conj(signal[n - k]), so x = roll(signal, k)
+    correlation[1::2] = 0.0
+    order = np.argsort(correlation)[::-1]
+    best = int(order[0])
+    contrast = correlation[best] / max(correlation[order[1]], 1e-300)
+    return np.roll(signal, best), best, contrast
+
+
+def score_track(run, trace, tracks):
+    figures = []
+    ref, result = identify_model(run)
+    live = read_lut(run, "lut_identify.txt")
+    slope = bin_fit.slope_table(live)
+    threshold = run.value("amp_threshold", int)
+    mu = int(round(run.value("mu", float) * MU_ONE))
+    before_key = "drifted"
+    before_db, _, _ = common.closed_loop(trace, run.value("drifted_first", int), run.value("drifted_last", int))
+    figures.append(f"drifted {before_db:.2f} dB")
+    for n in range(1, tracks + 1):
+        prefix = f"track{n}_"
+        code = run.value(f"{prefix}result", int)
+        candidate = read_lut(run, f"{prefix}lut.txt")
+        play0 = common.read_samples(run.path(f"{prefix}play0.txt"))
+        x, offset, contrast = live_x(run, trace, play0)
+        run.check(contrast >= 2.0, f"TRACK {n}: x found at rotation {offset} with a contrast of only {contrast:.2f}")
+        model = bin_fit.track(bin_fit.node_sums(int_pairs(x), int_pairs(play0), threshold), live, slope, mu)
+        if run.check(model is not None, f"TRACK {n}: no node passes the fill limit in the model"):
+            expected, saturated = model
+            wrong = lut_errors(candidate, expected)
+            moved = sum(1 for a, b in zip(expected, live) if a != b)
+            run.check(not wrong, f"TRACK {n}: {len(wrong)} of 64 candidate entries differ from the model's "
+                      f"slope-scaled update, nodes {wrong[:8]}")
+            for node in wrong[:4]:
+                print(f"track {n} node {node}: read {candidate[node]}, model {expected[node]}, live {live[node]}")
+            lut_text = f"candidate {64 - len(wrong)} of 64 equal to the model ({moved} moved, {saturated} saturated)"
+        else:
+            lut_text = "no model candidate"
+
+        commit, live_db, cand_db = decision(run, prefix)
+        after_db, lag, _ = common.closed_loop(trace, run.value(f"{prefix}traffic_first", int),
+                                              run.value(f"{prefix}traffic_last", int))
+        rows = segment_rows(run, trace, f"{prefix}traffic")
+        if commit:
+            run.check(code == ERR_NONE, f"TRACK {n}: registers call for a commit, job ended with code {code}")
+            run.check(after_db < before_db, f"TRACK {n} committed but the closed-loop NMSE went from "
+                      f"{before_db:.2f} dB to {after_db:.2f} dB")
+            new_live = candidate
+        else:
+            run.check(code == ERR_NOT_BETTER, f"TRACK {n}: registers call for a rollback, job ended with code {code}")
+            run.check(run.value(f"{prefix}not_better_logged", int) == 1,
+                      f"TRACK {n}: no ERR_NOT_BETTER logged in PHASE_DECIDE")
+            new_live = live
+        exact, _ = actuator_outputs(new_live, trace["tx"][rows])
+        mismatches = int(np.count_nonzero(np.any(trace["dac"][rows + ACT_LATENCY] != exact, axis=1)))
+        run.check(mismatches == 0, f"TRACK {n}: {mismatches} of {len(rows)} traffic pairs differ from the "
+                  f"{'candidate' if commit else 'kept live set'}")
+        figures.append(f"TRACK {n} code {code} ({'commit' if commit else 'rollback'} by the registers, live "
+                       f"{live_db:.2f} dB, candidate {cand_db:.2f} dB), {lut_text}, x at rotation {offset} "
+                       f"(contrast {contrast:.1f}), closed loop {before_db:.2f} to {after_db:.2f} dB, "
+                       f"{len(rows)} traffic pairs {'exact' if mismatches == 0 else 'wrong'}")
+        live = new_live
+        before_db = after_db
+    return "; ".join(figures)
+
+
+def classify(trace, rows, choices):
+    """Per output row: the one choice that matches the pair, '=' for several, 'M' for a lane mix, 'U' else."""
+    labels = []
+    mixed = 0
+    for position, r in enumerate(rows):
+        seen = trace["dac"][r + ACT_LATENCY]
+        if not trace["dac_valid"][r + ACT_LATENCY]:
+            labels.append("-")
+            continue
+        full = [name for name, out in choices.items() if np.all(out[position] == seen)]
+        if len(full) == 1:
+            labels.append(full[0])
+        elif full:
+            labels.append("=")
+        else:
+            lane0 = {name for name, out in choices.items() if out[position, 0] == seen[0]}
+            lane1 = {name for name, out in choices.items() if out[position, 1] == seen[1]}
+            if lane0 and lane1 and not lane0 & lane1:
+                labels.append("M")
+                mixed += 1
+            else:
+                labels.append("U")
+    return labels, mixed
+
+
+def flips(labels):
+    decided = [label for label in labels if label in ("B", "O", "N")]
+    return sum(1 for a, b in zip(decided, decided[1:]) if a != b), decided
+
+
+def score_swaps(run, trace):
+    figures = []
+
+    # bypass and DPD latency fitted from the record
+    rows = segment_rows(run, trace, "bypass")
+    bypass = fit_latency(trace, rows, trace["tx"][rows])
+    lut = read_lut(run, "lut_identify.txt")
+    dpd_rows = segment_rows(run, trace, "traffic")
+    exact, _ = actuator_outputs(lut, trace["tx"][dpd_rows])
+    dpd = fit_latency(trace, dpd_rows, exact)
+    run.check(len(bypass) == 1, f"bypass: {len(bypass)} latencies fit the record ({bypass[:4]})")
+    run.check(len(dpd) == 1, f"DPD: {len(dpd)} latencies fit the record ({dpd[:4]})")
+    if bypass and dpd:
+        run.check(bypass == dpd, f"latency {bypass} in bypass and {dpd} in DPD")
+        run.check(max(bypass + dpd) <= LATENCY_LIMIT,
+                  f"latency {max(bypass + dpd)} above the specification's {LATENCY_LIMIT} clocks")
+    figures.append(f"latency {bypass} clocks in bypass over {len(rows)} pairs and {dpd} in DPD over "
+                   f"{len(dpd_rows)} pairs (limit {LATENCY_LIMIT})")
+
+    # identification trial: yd played through bypass, then through the candidate
+    events = common.read_phases(run)
+    starts = [e[1][0] for e in events if e[0] == "start"]
+    ends = [e[1][0] for e in events if e[0] == "end"]
+    ref = common.read_samples(run.path("ref.txt"))
+    pairs = len(ref) // 2
+    yd = ref.reshape(pairs, 2)
+    candidate, _ = actuator_outputs(lut, np.concatenate([yd, yd, yd]))
+    candidate = candidate[pairs:2 * pairs]
+    bypass_keys = {(complex(a), complex(b)) for a, b in yd}
+    candidate_keys = {(complex(a), complex(b)) for a, b in candidate}
+    lane_sets = {}
+    for p in range(pairs):
+        for lane in (0, 1):
+            lane_sets.setdefault((lane, "B", complex(yd[p, lane])), set()).add(p)
+            lane_sets.setdefault((lane, "C", complex(candidate[p, lane])), set()).add(p)
+    identify_rows = common.rows_between(trace, starts[1], ends[1])
+    mixed = 0
+    sequence = []
+    for r in identify_rows:
+        if not trace["dac_valid"][r]:
+            continue
+        key = (trace["dac"][r, 0], trace["dac"][r, 1])
+        if key in bypass_keys and key in candidate_keys:
+            continue
+        if key in bypass_keys:
+            sequence.append("B")
+        elif key in candidate_keys:
+            sequence.append("C")
+        else:
+            for first, second in (("B", "C"), ("C", "B")):
+                if lane_sets.get((0, first, key[0]), set()) & lane_sets.get((1, second, key[1]), set()):
+                    mixed += 1
+    changes = sum(1 for a, b in zip(sequence, sequence[1:]) if a != b)
+    run.check(mixed == 0, f"IDENTIFY: {mixed} output pairs mix bypass and the candidate")
+    run.check("C" in sequence, "IDENTIFY: the candidate never reached the output during the job")
+    figures.append(f"IDENTIFY {sequence.count('B')} yd pairs in bypass and {sequence.count('C')} through the "
+                   f"candidate, {changes} changes, {mixed} mixed")
+
+    # tracking trial in traffic: old live set, then the candidate, and back on a rollback
+    track_lut = read_lut(run, "track1_lut.txt")
+    first = starts[2]
+    last = run.value("track1_traffic_last", int) - ACT_LATENCY - 8
+    rows = common.rows_between(trace, first, last)
+    old, _ = actuator_outputs(lut, trace["tx"][rows])
+    new, _ = actuator_outputs(track_lut, trace["tx"][rows])
+    labels, mixed = classify(trace, rows, {"O": old, "N": new})
+    changes, decided = flips(labels)
+    unknown = labels.count("U")
+    code = run.value("track1_result", int)
+    run.check(mixed == 0, f"TRACK: {mixed} output pairs mix the live set and the candidate")
+    run.check(unknown == 0, f"TRACK: {unknown} traffic pairs match neither the live set nor the candidate")
+    expected_changes = 1 if code == ERR_NONE else 2
+    run.check(changes == expected_changes, f"TRACK ended with code {code} and its output changed set "
+              f"{changes} times, expected {expected_changes}")
+    figures.append(f"TRACK code {code}: {decided.count('O')} pairs from the live set, {decided.count('N')} from "
+                   f"the candidate, {changes} changes, {mixed} mixed, {unknown} from neither")
+    return "; ".join(figures)
+
+
+def main():
+    test, folder = sys.argv[1], sys.argv[2]
+    log = os.path.join(folder, "sim.log")
+    lines = open(log).read().splitlines() if os.path.exists(log) else []
+    if not any(line.startswith(f"DONE {test}:") for line in lines) or any(
+            line.startswith("FAIL") for line in lines):
+        print(f"FAIL {test}: the simulation did not finish cleanly, see {log}")
+        return 1
+    run = common.Run(folder)
+    try:
+        trace = common.read_trace(run)
+        if test == "small_identify":
+            figures = score_identify(run, trace)
+        elif test == "small_track":
+            figures = score_track(run, trace, 2)
+        elif test == "small_swaps":
+            figures = score_swaps(run, trace)
+        else:
+            print(f"FAIL {test}: no scoring for this test")
+            return 1
+    except (OSError, KeyError, ValueError, IndexError, StopIteration) as error:
+        print(f"FAIL {test}: scoring could not run: {error}")
+        return 1
+    run.check(run.value("tb_errors", int) == 0, "testbench errors")
+    for failure in run.failures:
+        print(f"error: {failure}")
+    verdict = "PASS" if not run.failures else "FAIL"
+    print(f"{verdict} {test}: {figures}")
+    return 0 if not run.failures else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
