@@ -3,8 +3,11 @@
   localparam int SMALL_LOG2_L = 3;
   localparam int SMALL_ITERATIONS = 6;
   localparam real SMALL_MU = 0.5;
+  localparam logic [31:0] SMALL_MU_FP32 = 32'h3F00_0000;
 
   task automatic small_bring_up();
+    logic [31:0] margin;
+    logic [31:0] mu;
     chain = 0;
     open_files();
     configure_plant(1'b0, 40.0, 40, 0.3, 0.9, 30.0);
@@ -15,11 +18,13 @@
     write_alignment(chain, 1.0 / j_max);
     set_ilc(SMALL_ITERATIONS, 1'b0, SMALL_LOG2_L, $clog2(samples), 0.75, 1.0);
     reg_write(REG_CAP_SETTLE, 32'd256);
-    reg_write(REG_TRACK_MU, $shortrealtobits(shortreal'(SMALL_MU)));
-    reg_write(REG_MARGIN, 32'(MARGIN_ONE));
+    reg_write(REG_TRACK_MU, SMALL_MU_FP32);
+    reg_read(REG_TRACK_MU, mu);
+    if (mu != SMALL_MU_FP32) fail($sformatf("TRACK_MU reads %h after a write of %h", mu, SMALL_MU_FP32));
+    reg_read(REG_MARGIN, margin);
     info("mu", $sformatf("%.9f", SMALL_MU));
     info("amp_threshold", "1024");
-    info("margin", $sformatf("%0d", MARGIN_ONE));
+    info("margin", $sformatf("%0d", margin[15:0]));
   endtask
 
   // bypass traffic, REF_CAPTURE, then IDENTIFY on that REF with its LUT read in PHASE_VERIFY
@@ -61,9 +66,12 @@
 
   // Each TRACK reads its candidate in PHASE_VERIFY. Its x is not dumped
   // because the verification capture overwrites REF before a dump could end.
-  task automatic small_track_sequence(input int tracks);
+  // With refuse_last the last TRACK runs with MARGIN = 0xFFFF, which no
+  // candidate can meet.
+  task automatic small_track_sequence(input int tracks, input bit refuse_last);
     err_e result;
     logic [31:0] status;
+    logic [31:0] margin;
     string prefix;
 
     // gain and phase drift, settled before the first TRACK
@@ -74,6 +82,9 @@
 
     for (int n = 1; n <= tracks; n++) begin
       prefix = $sformatf("track%0d_", n);
+      if (refuse_last && n == tracks) reg_write(REG_MARGIN, 32'hFFFF);
+      reg_read(REG_MARGIN, margin);
+      info({prefix, "margin"}, $sformatf("%0d", margin[15:0]));
       clear_hooks();
       lut_pending = 1'b1;
       lut_path = {prefix, "lut.txt"};

@@ -22,6 +22,13 @@ MU_ONE = 65536
 CLOSED_LOOP_TARGET_DB = -40.0
 ACTUATOR_TARGET_DB = -60.0
 LATENCY_LIMIT = 32
+SWAP_TRACKS = 2
+
+# The live x of a TRACK is not read back, because the verification capture
+# overwrites REF first. It is taken as the rotation of the periodic traffic
+# that best matches the error in PLAY0, which needs an error that follows x,
+# as a drift of gain and phase gives.
+X_COHERENCE_MIN = 0.5
 
 # lags tried when the latency is fitted from the record
 LATENCY_SEARCH = range(0, 48)
@@ -98,7 +105,7 @@ def decision(run, prefix):
     """Commit or not by the rule of the register description, from the norm registers."""
     cand_err, cand_ref = common.norm_pair(run.value(f"{prefix}nmse_cand"))
     live_err, live_ref = common.norm_pair(run.value(f"{prefix}nmse_live"))
-    margin = run.value("margin", int) / MARGIN_ONE
+    margin = run.value(f"{prefix}margin" if f"{prefix}margin" in run.info else "margin", int) / MARGIN_ONE
     commit = cand_err * live_ref * margin <= live_err * cand_ref
     return commit, common.ratio_db(live_err, live_ref), common.ratio_db(cand_err, cand_ref)
 
@@ -151,10 +158,9 @@ def live_x(run, trace, play0):
     correlation = np.abs(np.fft.ifft(spectrum))
     # ifft index k gives sum play0[n] conj(signal[n - k]), so x = roll(signal, k)
     correlation[1::2] = 0.0
-    order = np.argsort(correlation)[::-1]
-    best = int(order[0])
-    contrast = correlation[best] / max(correlation[order[1]], 1e-300)
-    return np.roll(signal, best), best, contrast
+    best = int(np.argmax(correlation))
+    scale = np.sqrt(np.sum(np.abs(play0) ** 2) * np.sum(np.abs(signal) ** 2))
+    return np.roll(signal, best), best, correlation[best] / max(scale, 1e-300)
 
 
 def score_track(run, trace, tracks):
@@ -164,16 +170,17 @@ def score_track(run, trace, tracks):
     slope = bin_fit.slope_table(live)
     threshold = run.value("amp_threshold", int)
     mu = int(round(run.value("mu", float) * MU_ONE))
-    before_key = "drifted"
     before_db, _, _ = common.closed_loop(trace, run.value("drifted_first", int), run.value("drifted_last", int))
     figures.append(f"drifted {before_db:.2f} dB")
     for n in range(1, tracks + 1):
         prefix = f"track{n}_"
         code = run.value(f"{prefix}result", int)
+        margin_db = 10 * np.log10(run.value(f"{prefix}margin", int) / MARGIN_ONE)
         candidate = read_lut(run, f"{prefix}lut.txt")
         play0 = common.read_samples(run.path(f"{prefix}play0.txt"))
-        x, offset, contrast = live_x(run, trace, play0)
-        run.check(contrast >= 2.0, f"TRACK {n}: x found at rotation {offset} with a contrast of only {contrast:.2f}")
+        x, offset, coherence = live_x(run, trace, play0)
+        run.check(coherence >= X_COHERENCE_MIN, f"TRACK {n}: x found at rotation {offset} with a coherence of "
+                  f"only {coherence:.2f}")
         model = bin_fit.track(bin_fit.node_sums(int_pairs(x), int_pairs(play0), threshold), live, slope, mu)
         if run.check(model is not None, f"TRACK {n}: no node passes the fill limit in the model"):
             expected, saturated = model
@@ -193,8 +200,8 @@ def score_track(run, trace, tracks):
         rows = segment_rows(run, trace, f"{prefix}traffic")
         if commit:
             run.check(code == ERR_NONE, f"TRACK {n}: registers call for a commit, job ended with code {code}")
-            run.check(after_db < before_db, f"TRACK {n} committed but the closed-loop NMSE went from "
-                      f"{before_db:.2f} dB to {after_db:.2f} dB")
+            run.check(after_db <= before_db - margin_db, f"TRACK {n} committed but the closed-loop NMSE went "
+                      f"from {before_db:.2f} dB to {after_db:.2f} dB, less than the {margin_db:.2f} dB margin")
             new_live = candidate
         else:
             run.check(code == ERR_NOT_BETTER, f"TRACK {n}: registers call for a rollback, job ended with code {code}")
@@ -205,9 +212,10 @@ def score_track(run, trace, tracks):
         mismatches = int(np.count_nonzero(np.any(trace["dac"][rows + ACT_LATENCY] != exact, axis=1)))
         run.check(mismatches == 0, f"TRACK {n}: {mismatches} of {len(rows)} traffic pairs differ from the "
                   f"{'candidate' if commit else 'kept live set'}")
-        figures.append(f"TRACK {n} code {code} ({'commit' if commit else 'rollback'} by the registers, live "
+        figures.append(f"TRACK {n} code {code} ({'commit' if commit else 'rollback'} by the registers at a "
+                       f"{margin_db:.1f} dB margin, live "
                        f"{live_db:.2f} dB, candidate {cand_db:.2f} dB), {lut_text}, x at rotation {offset} "
-                       f"(contrast {contrast:.1f}), closed loop {before_db:.2f} to {after_db:.2f} dB, "
+                       f"(coherence {coherence:.3f}), closed loop {before_db:.2f} to {after_db:.2f} dB, "
                        f"{len(rows)} traffic pairs {'exact' if mismatches == 0 else 'wrong'}")
         live = new_live
         before_db = after_db
@@ -237,11 +245,6 @@ def classify(trace, rows, choices):
             else:
                 labels.append("U")
     return labels, mixed
-
-
-def flips(labels):
-    decided = [label for label in labels if label in ("B", "O", "N")]
-    return sum(1 for a, b in zip(decided, decided[1:]) if a != b), decided
 
 
 def score_swaps(run, trace):
@@ -299,27 +302,38 @@ def score_swaps(run, trace):
     changes = sum(1 for a, b in zip(sequence, sequence[1:]) if a != b)
     run.check(mixed == 0, f"IDENTIFY: {mixed} output pairs mix bypass and the candidate")
     run.check("C" in sequence, "IDENTIFY: the candidate never reached the output during the job")
+    run.check(changes == 1, f"IDENTIFY: the output changed between bypass and the candidate {changes} times")
     figures.append(f"IDENTIFY {sequence.count('B')} yd pairs in bypass and {sequence.count('C')} through the "
                    f"candidate, {changes} changes, {mixed} mixed")
 
-    # tracking trial in traffic: old live set, then the candidate, and back on a rollback
-    track_lut = read_lut(run, "track1_lut.txt")
+    # tracking trials in traffic: the live set, then each candidate, and back after a rollback
     first = starts[2]
-    last = run.value("track1_traffic_last", int) - ACT_LATENCY - 8
+    last = run.value(f"track{SWAP_TRACKS}_traffic_last", int) - ACT_LATENCY - 8
     rows = common.rows_between(trace, first, last)
-    old, _ = actuator_outputs(lut, trace["tx"][rows])
-    new, _ = actuator_outputs(track_lut, trace["tx"][rows])
-    labels, mixed = classify(trace, rows, {"O": old, "N": new})
-    changes, decided = flips(labels)
+    live = "L0"
+    choices = {live: actuator_outputs(lut, trace["tx"][rows])[0]}
+    expected = [live]
+    codes = []
+    for n in range(1, SWAP_TRACKS + 1):
+        name = f"C{n}"
+        candidate = read_lut(run, f"track{n}_lut.txt")
+        choices[name] = actuator_outputs(candidate, trace["tx"][rows])[0]
+        code = run.value(f"track{n}_result", int)
+        codes.append(code)
+        expected.append(name)
+        if code == ERR_NONE:
+            live = name
+        else:
+            expected.append(live)
+    labels, mixed = classify(trace, rows, choices)
+    decided = [label for label in labels if label in choices]
+    seen = [label for k, label in enumerate(decided) if k == 0 or decided[k - 1] != label]
     unknown = labels.count("U")
-    code = run.value("track1_result", int)
-    run.check(mixed == 0, f"TRACK: {mixed} output pairs mix the live set and the candidate")
-    run.check(unknown == 0, f"TRACK: {unknown} traffic pairs match neither the live set nor the candidate")
-    expected_changes = 1 if code == ERR_NONE else 2
-    run.check(changes == expected_changes, f"TRACK ended with code {code} and its output changed set "
-              f"{changes} times, expected {expected_changes}")
-    figures.append(f"TRACK code {code}: {decided.count('O')} pairs from the live set, {decided.count('N')} from "
-                   f"the candidate, {changes} changes, {mixed} mixed, {unknown} from neither")
+    run.check(mixed == 0, f"TRACK: {mixed} output pairs mix two sets")
+    run.check(unknown == 0, f"TRACK: {unknown} traffic pairs match none of the sets")
+    run.check(seen == expected, f"TRACK codes {codes}: sets at the output {seen}, expected {expected}")
+    figures.append(f"TRACK codes {codes}: sets {' '.join(seen)} over {len(decided)} pairs, {mixed} mixed, "
+                   f"{unknown} from none")
     return "; ".join(figures)
 
 
@@ -337,7 +351,7 @@ def main():
         if test == "small_identify":
             figures = score_identify(run, trace)
         elif test == "small_track":
-            figures = score_track(run, trace, 2)
+            figures = score_track(run, trace, 3)
         elif test == "small_swaps":
             figures = score_swaps(run, trace)
         else:
