@@ -721,6 +721,80 @@ least-squares filter instead, it put the candidate NMSE 0.10 dB away from
 the register in both laws (-48.98 dB against -48.88 dB for the linear law).
 ``identify_abort`` fails in its ownership sequence (see the known issues).
 
+Small-cell identification tests
+-------------------------------
+
+The Small-cell build has its own identification tests, compiled only into
+``build/top_tb/small``. They use the tasks of the Macro tests where these
+fit one memoryless branch, and their common sequence is in
+``dv/tb/identify/ozk_tb_test_small_identify.svh``. ``score_small.py``
+scores them against ``ozk_model.bin_fit`` and the bit-exact actuator model.
+The make rules are in ``dv/mk/top_small_identify.mk``.
+
+Chain 0 carries the N = 2,048 NR signal of the Macro tests. The PA is the
+static part of the plant (its filters cleared, gain 1.0) behind the 10-bit
+ORx at 40 dB SNR, with the delay, fraction, gain and phase of the Macro
+setup. IDENTIFY runs the linear law with L = 8, K = 6 and gamma = 1/Jmax on a
+REF loaded by REF_CAPTURE (``USE_REF``). ``TRACK_MU`` is 0.5, and
+``ILC_AMP_THRESHOLD`` and ``MARGIN`` keep their reset values (1024 LSB and
+1 dB). For tracking, the PA gain and phase then drift by -0.8 dB and 6
+degrees with a time constant of 2,000 samples, and the tests wait 12,288
+clocks (12 time constants) before the first TRACK.
+
+The x of a live capture cannot be read back, because the verification
+capture of the same TRACK overwrites REF within a few thousand clocks. The
+scoring takes x as the rotation of one traffic period with the largest
+correlation to the error in PLAY0, and it requires a normalized correlation
+of at least 0.5. This holds while the error follows x, as after a gain and
+phase drift, and a TRACK on a well-linearized chain would fail this check.
+
+===================  ========================================================================
+Test                 Stimulus and checks
+===================  ========================================================================
+small_identify       Bypass traffic, REF_CAPTURE and IDENTIFY. Both must end with
+                     ``ERR_NONE`` and bank 0 must be live and committed. The LUT read
+                     through the LUT window during the verification capture must equal
+                     the model's bin fit of REF and of the PLAY buffer of the last update
+                     pass, node for node. Traffic after the commit must equal the
+                     bit-exact actuator model with that LUT and lie within -60 dB NMSE of
+                     the double-precision model. The closed-loop NMSE at the PA output
+                     against the chain input at the plant's true delay must be -40 dB or
+                     better, with the best lag at zero.
+small_track          ``small_identify``, the drift and three commanded TRACK jobs, the
+                     third with ``MARGIN`` = 0xFFFF. Each candidate read in
+                     PHASE_VERIFY must equal the model's slope-scaled update of the live
+                     LUT, with the slope table of the fitted LUT, x as above and the error
+                     in PLAY0. The job code must follow the decision rule applied to the
+                     NMSE registers. A commit must improve the closed-loop NMSE by at least
+                     the margin. A rollback must log ``ERR_NOT_BETTER`` in PHASE_DECIDE.
+                     Traffic after each job must equal the bit-exact model of the live set.
+small_swaps          ``small_identify`` and two TRACK jobs, the second with
+                     ``MARGIN`` = 0xFFFF. The latency is fitted from the whole bypass
+                     segment and from the traffic after the commit, and it must be unique,
+                     the same in both and at most 32 clocks. No output pair may mix two
+                     sets in its lanes, in the IDENTIFY trial (bypass and candidate on yd)
+                     or in the TRACK trials in traffic, where the output must pass through
+                     the live set, the candidate and back after the rollback, in that order.
+===================  ========================================================================
+
+All three tests pass. The figures come from ``make test-small_identify``,
+``make test-small_track`` and ``make test-small_swaps``.
+
+=========================================  ==============  ==============================================
+Figure                                     Target          Measured
+=========================================  ==============  ==============================================
+LUT against the model's bin fit            exact           64 of 64 (35 nodes filled, none saturated)
+closed-loop NMSE, 10-bit ORx at 40 dB SNR  -40 dB          -67.9 dB, ACLR -74.3 dB
+NMSE registers, baseline and candidate                     -23.9 dB and -49.5 dB
+actuator output after the commit           bit-exact       3,996 pairs exact
+actuator against double precision          -60 dB          -78.9 dB
+TRACK candidates against the model         exact           64 of 64 in all three, 33 nodes moved
+closed loop through the drift              improves        -17.5, -21.9 and -26.1 dB after two commits
+TRACK with ``MARGIN`` = 0xFFFF             rollback        ``ERR_NOT_BETTER``, traffic on the kept set
+latency, bypass and DPD                    32 clocks       28 in both
+pairs mixing two sets                      none            none, 1 IDENTIFY flip and 3 TRACK flips
+=========================================  ==============  ==============================================
+
 Test runner
 -----------
 
