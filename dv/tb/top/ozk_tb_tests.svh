@@ -24,8 +24,16 @@
 `OZK_TB_TEST("bitexact", test_bitexact())
 `OZK_TB_TEST("clocks", test_clocks())
 `OZK_TB_TEST("diverge", test_diverge())
+
+`include "ozk_tb_test_enable_hold.svh"
+`OZK_TB_TEST("enable_hold", test_enable_hold())
+
 `OZK_TB_TEST("gain", test_identify(1'b1))
 `OZK_TB_TEST("linear", test_identify(1'b0))
+
+`include "ozk_tb_test_lut_load_track.svh"
+`OZK_TB_TEST("lut_load_track", test_lut_load_track())
+
 `OZK_TB_TEST("rollback", test_rollback())
 `OZK_TB_TEST("selection", test_selection())
 
