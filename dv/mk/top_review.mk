@@ -1,6 +1,6 @@
 # directed tests of the second design-review cases, on the identification harness
 
-REVIEW_SCORED :=
+REVIEW_SCORED := reidentify_baseline
 
 # $(1) test, $(2) cycle limit; a test in REVIEW_SCORED passes on score_review.py
 define review_rule
@@ -15,4 +15,6 @@ test-identify_$(1): $(TOP_TB_MACRO) $(IDENTIFY_INPUTS)
 endef
 
 $(eval $(call review_rule,enable_hold,1200000))
+$(eval $(call review_rule,low_drive,900000))
 $(eval $(call review_rule,lut_load_track,600000))
+$(eval $(call review_rule,reidentify_baseline,900000))

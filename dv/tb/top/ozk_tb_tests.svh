@@ -31,8 +31,14 @@
 `OZK_TB_TEST("gain", test_identify(1'b1))
 `OZK_TB_TEST("linear", test_identify(1'b0))
 
+`include "ozk_tb_test_low_drive.svh"
+`OZK_TB_TEST("low_drive", test_low_drive())
+
 `include "ozk_tb_test_lut_load_track.svh"
 `OZK_TB_TEST("lut_load_track", test_lut_load_track())
+
+`include "ozk_tb_test_reidentify_baseline.svh"
+`OZK_TB_TEST("reidentify_baseline", test_reidentify_baseline())
 
 `OZK_TB_TEST("rollback", test_rollback())
 `OZK_TB_TEST("selection", test_selection())
