@@ -43,4 +43,7 @@
 `OZK_TB_TEST("rollback", test_rollback())
 `OZK_TB_TEST("selection", test_selection())
 
+`include "ozk_tb_test_track_noisy.svh"
+`OZK_TB_TEST("track_noisy", test_track_noisy())
+
 `endif
