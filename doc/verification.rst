@@ -712,3 +712,80 @@ only on its 0.1 dB comparison of the candidate NMSE register with the
 model, which aligns the capture with its own fractional-delay filter rather
 than the RTL's Farrow taps. ``identify_abort`` fails in its ownership
 sequence (see the known issues).
+
+Design-review tests
+~~~~~~~~~~~~~~~~~~~
+
+These tests cover the cases of the second reading in the design review. They
+run on the identification setup above with N = 2,048 and K = 4, and their make
+rules are in ``dv/mk/top_review.mk``. The true NMSE in this table is that of
+the PA output against the chain input at the forward latency, taken from the
+plant over 4,096 clocks of traffic, so it carries no ORx noise.
+
+============================  ==================================================================
+Test                          Stimulus and checks
+============================  ==================================================================
+identify_enable_hold          IDENTIFY to a commit (L = 1), then TRACK with DPD disabled as soon
+                              as the job shows a phase. Every ``CH_STATUS`` read while the job
+                              owns the chain must show the disable held and no bypass selection,
+                              the TRACK live NMSE must lie at least 6 dB below the bypass score
+                              of the first baseline, and after the job the chain must settle in
+                              bypass with every traffic pair equal to its input. Then IDENTIFY
+                              from bypass with DPD enabled in the job. The enable must be held,
+                              the most recently committed bank must never be selected in the
+                              job, the baseline must score bypass within 1 dB, and the chain
+                              must end on the new bank after a commit, or on the previous bank
+                              after a rollback.
+identify_lut_load_track       IDENTIFY to a commit, then a unity set written through the LUT
+                              window into the shadow bank. The bank must be loaded, owned by APB
+                              and without its theta-valid flag. VERIFY with ``MARGIN`` = 1
+                              commits it. A commanded TRACK must then end with
+                              ``ERR_NO_COMMITTED``, logged in PHASE_IDLE, and timer visits with
+                              only ``AUTO_CTRL.TRACK`` set must start no job. The live theta, the
+                              shadow LUT and one period of traffic output must stay unchanged.
+identify_reidentify_baseline  IDENTIFY to a commit (L = 4) with the candidate LUT read during the
+                              verification, then a second IDENTIFY aborted in PHASE_TRIAL. Every
+                              DAC pair is classed as bypass of yd or as the bit-exact model of
+                              the live LUT on yd. The OBS bank that equals four clean
+                              repetitions of the logged ORx stream after PHASE_BASELINE must be
+                              fed only by live-set pairs (20 clocks earlier, 16 clocks of guard
+                              each side). Its NMSE register must agree within 0.1 dB with the
+                              model's NMSE of that capture and lie at least 6 dB below the
+                              bypass score.
+identify_low_drive            IDENTIFY to a commit at full drive (L = 2), then IDENTIFY with the
+                              traffic scaled to a peak ``|yd|`` of 0.3 of full scale, margin
+                              0 dB. The second set must not replace the first, which stays live
+                              with its theta.
+identify_track_noisy          IDENTIFY to a commit (L = 4), a PA step of 0.1 dB and 1 degree,
+                              the ORx SNR lowered to 20 dB, ``TRACK_MU`` of 0.5 and a margin of
+                              1 dB. The TRACK live segment runs at 3 dB below the load, which
+                              returns to full once the job reaches PHASE_FIT. A commit is an
+                              error when the true NMSE after it is not better than the live
+                              set's by the margin. After a rollback the live bank and its theta
+                              must be unchanged.
+============================  ==================================================================
+
+=============================  ===================================  ========================================
+Test                           Expected                             Measured
+=============================  ===================================  ========================================
+``identify_enable_hold``       held, applied after the job          passes. TRACK rolled back, live NMSE
+                                                                    -40.8 dB against bypass -18.6 dB, then
+                                                                    bypass on 2,048 of 2,048 pairs.
+                                                                    IDENTIFY baseline -18.6 dB, committed,
+                                                                    new bank live
+``identify_lut_load_track``    TRACK refused, live LUT unchanged    passes, ``ERR_NO_COMMITTED``, no timer
+                                                                    job, traffic unchanged
+``identify_reidentify_``       live set scored, no bypass pair      passes, 4,176 pairs feed the capture,
+``baseline``                                                        none bypass. Register -46.42 dB against
+                                                                    the model's -46.48 dB
+``identify_low_drive``         low-drive set refused                fails, committed. Full-drive NMSE
+                                                                    -55.3 dB before, -41.4 dB after
+``identify_track_noisy``       no commit of a truly worse set       fails. Registers live -17.66 dB and
+                                                                    candidate -20.71 dB, committed.
+                                                                    True NMSE -33.82 dB before, -30.23 dB
+                                                                    after
+=============================  ===================================  ========================================
+
+The figures are from ``make test-identify_<name>`` of each test. Both
+failures are features not yet built, and both tests are listed as known
+failures.
