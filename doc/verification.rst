@@ -765,26 +765,26 @@ identify_track_noisy          IDENTIFY to a commit (L = 4), a PA step of 0.1 dB 
                               must be unchanged.
 ============================  ==================================================================
 
-=============================  ===================================  ========================================
-Test                           Expected                             Measured
-=============================  ===================================  ========================================
-``identify_enable_hold``       held, applied after the job          passes. TRACK rolled back, live NMSE
-                                                                    -40.8 dB against bypass -18.6 dB, then
-                                                                    bypass on 2,048 of 2,048 pairs.
-                                                                    IDENTIFY baseline -18.6 dB, committed,
-                                                                    new bank live
-``identify_lut_load_track``    TRACK refused, live LUT unchanged    passes, ``ERR_NO_COMMITTED``, no timer
-                                                                    job, traffic unchanged
-``identify_reidentify_``       live set scored, no bypass pair      passes, 4,176 pairs feed the capture,
-``baseline``                                                        none bypass. Register -46.42 dB against
-                                                                    the model's -46.48 dB
-``identify_low_drive``         low-drive set refused                fails, committed. Full-drive NMSE
-                                                                    -55.3 dB before, -41.4 dB after
-``identify_track_noisy``       no commit of a truly worse set       fails. Registers live -17.66 dB and
-                                                                    candidate -20.71 dB, committed.
-                                                                    True NMSE -33.82 dB before, -30.23 dB
-                                                                    after
-=============================  ===================================  ========================================
+================================  ===================================  ========================================
+Test                              Expected                             Measured
+================================  ===================================  ========================================
+``identify_enable_hold``          held, applied after the job          passes. TRACK rolled back, live NMSE
+                                                                       -40.8 dB against bypass -18.6 dB, then
+                                                                       bypass on 2,048 of 2,048 pairs.
+                                                                       IDENTIFY baseline -18.6 dB, committed,
+                                                                       new bank live
+``identify_lut_load_track``       TRACK refused, live LUT unchanged    passes, ``ERR_NO_COMMITTED``, no timer
+                                                                       job, traffic unchanged
+``identify_reidentify_baseline``  live set scored, no bypass pair      passes, 4,176 pairs feed the capture,
+                                                                       none bypass. Register -46.42 dB against
+                                                                       the model's -46.48 dB
+``identify_low_drive``            low-drive set refused                fails, committed. Full-drive NMSE
+                                                                       -55.3 dB before, -41.4 dB after
+``identify_track_noisy``          no commit of a truly worse set       fails. Registers live -17.66 dB and
+                                                                       candidate -20.71 dB, committed.
+                                                                       True NMSE -33.82 dB before, -30.23 dB
+                                                                       after
+================================  ===================================  ========================================
 
 The figures are from ``make test-identify_<name>`` of each test. Both
 failures are features not yet built, and both tests are listed as known
