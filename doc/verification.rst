@@ -914,102 +914,80 @@ correlation to the error in PLAY0, and it requires a normalized correlation
 of at least 0.5. This holds while the error follows x, as after a gain and
 phase drift, and a TRACK on a well-linearized chain would fail this check.
 
-===================  ========================================================================
-Test                 Stimulus and checks
-===================  ========================================================================
-small_identify       Bypass traffic, REF_CAPTURE and IDENTIFY. Both must end with
-                     ``ERR_NONE`` and bank 0 must be live and committed. The LUT read
-                     through the LUT window during the verification capture must equal
-                     the model's bin fit of REF and of the PLAY buffer of the last update
-                     pass, node for node. Traffic after the commit must equal the
-                     bit-exact actuator model with that LUT and lie within -60 dB NMSE of
-                     the double-precision model. The closed-loop NMSE at the PA output
-                     against the chain input at the plant's true delay must be -40 dB or
-                     better, with the best lag at zero.
-small_track          ``small_identify``, the drift and three commanded TRACK jobs, the
-                     third with ``MARGIN`` = 0xFFFF. Each candidate read in
-                     PHASE_VERIFY must equal the model's slope-scaled update of the live
-                     LUT, with the slope table of the fitted LUT, x as above and the error
-                     in PLAY0. The job code must follow the decision rule applied to the
-                     NMSE registers. A commit must improve the closed-loop NMSE by at least
-                     the margin. A rollback must log ``ERR_NOT_BETTER`` in PHASE_DECIDE.
-                     Traffic after each job must equal the bit-exact model of the live set.
-small_swaps          ``small_identify`` and two TRACK jobs, the second with
-                     ``MARGIN`` = 0xFFFF. The latency is fitted from the whole bypass
-                     segment and from the traffic after the commit, and it must be unique,
-                     the same in both and at most 32 clocks. No output pair may mix two
-                     sets in its lanes, in the IDENTIFY trial (bypass and candidate on yd)
-                     or in the TRACK trials in traffic, where the output must pass through
-                     the live set, the candidate and back after the rollback, in that order.
-===================  ========================================================================
+===================  =================================================================
+Design-review tests
+-------------------
 
-All three tests pass. The figures come from ``make test-small_identify``,
-``make test-small_track`` and ``make test-small_swaps``.
+These tests cover the cases of the second reading in the design review. They
+run on the identification setup above with N = 2,048 and K = 4, and their make
+rules are in ``dv/mk/top_review.mk``. The true NMSE in this table is that of
+the PA output against the chain input at the forward latency, taken from the
+plant over 4,096 clocks of traffic, so it carries no ORx noise.
 
-=========================================  ==============  ==============================================
-Figure                                     Target          Measured
-=========================================  ==============  ==============================================
-LUT against the model's bin fit            exact           64 of 64 (35 nodes filled, none saturated)
-closed-loop NMSE, 10-bit ORx at 40 dB SNR  -40 dB          -67.9 dB, ACLR -74.3 dB
-NMSE registers, baseline and candidate                     -23.9 dB and -49.5 dB
-actuator output after the commit           bit-exact       3,996 pairs exact
-actuator against double precision          -60 dB          -78.9 dB
-TRACK candidates against the model         exact           64 of 64 in all three, 33 nodes moved
-closed loop through the drift              improves        -17.5, -21.9 and -26.1 dB after two commits
-TRACK with ``MARGIN`` = 0xFFFF             rollback        ``ERR_NOT_BETTER``, traffic on the kept set
-latency, bypass and DPD                    32 clocks       28 in both
-pairs mixing two sets                      none            none, 1 IDENTIFY flip and 3 TRACK flips
-=========================================  ==============  ==============================================
+============================  ==================================================================
+Test                          Stimulus and checks
+============================  ==================================================================
+identify_enable_hold          IDENTIFY to a commit (L = 1), then TRACK with DPD disabled as soon
+                              as the job shows a phase. Every ``CH_STATUS`` read while the job
+                              owns the chain must show the disable held and no bypass selection,
+                              the TRACK live NMSE must lie at least 6 dB below the bypass score
+                              of the first baseline, and after the job the chain must settle in
+                              bypass with every traffic pair equal to its input. Then IDENTIFY
+                              from bypass with DPD enabled in the job. The enable must be held,
+                              the most recently committed bank must never be selected in the
+                              job, the baseline must score bypass within 1 dB, and the chain
+                              must end on the new bank after a commit, or on the previous bank
+                              after a rollback.
+identify_lut_load_track       IDENTIFY to a commit, then a unity set written through the LUT
+                              window into the shadow bank. The bank must be loaded, owned by APB
+                              and without its theta-valid flag. VERIFY with ``MARGIN`` = 1
+                              commits it. A commanded TRACK must then end with
+                              ``ERR_NO_COMMITTED``, logged in PHASE_IDLE, and timer visits with
+                              only ``AUTO_CTRL.TRACK`` set must start no job. The live theta, the
+                              shadow LUT and one period of traffic output must stay unchanged.
+identify_reidentify_baseline  IDENTIFY to a commit (L = 4) with the candidate LUT read during the
+                              verification, then a second IDENTIFY aborted in PHASE_TRIAL. Every
+                              DAC pair is classed as bypass of yd or as the bit-exact model of
+                              the live LUT on yd. The OBS bank that equals four clean
+                              repetitions of the logged ORx stream after PHASE_BASELINE must be
+                              fed only by live-set pairs (20 clocks earlier, 16 clocks of guard
+                              each side). Its NMSE register must agree within 0.1 dB with the
+                              model's NMSE of that capture and lie at least 6 dB below the
+                              bypass score.
+identify_low_drive            IDENTIFY to a commit at full drive (L = 2), then IDENTIFY with the
+                              traffic scaled to a peak ``|yd|`` of 0.3 of full scale, margin
+                              0 dB. The second set must not replace the first, which stays live
+                              with its theta.
+identify_track_noisy          IDENTIFY to a commit (L = 4), a PA step of 0.1 dB and 1 degree,
+                              the ORx SNR lowered to 20 dB, ``TRACK_MU`` of 0.5 and a margin of
+                              1 dB. The TRACK live segment runs at 3 dB below the load, which
+                              returns to full once the job reaches PHASE_FIT. A commit is an
+                              error when the true NMSE after it is not better than the live
+                              set's by the margin. After a rollback the live bank and its theta
+                              must be unchanged.
+============================  ==================================================================
 
-Test runner
------------
+================================  ===================================  ========================================
+Test                              Expected                             Measured
+================================  ===================================  ========================================
+``identify_enable_hold``          held, applied after the job          passes. TRACK rolled back, live NMSE
+                                                                       -40.8 dB against bypass -18.6 dB, then
+                                                                       bypass on 2,048 of 2,048 pairs.
+                                                                       IDENTIFY baseline -18.6 dB, committed,
+                                                                       new bank live
+``identify_lut_load_track``       TRACK refused, live LUT unchanged    passes, ``ERR_NO_COMMITTED``, no timer
+                                                                       job, traffic unchanged
+``identify_reidentify_baseline``  live set scored, no bypass pair      passes, 4,176 pairs feed the capture,
+                                                                       none bypass. Register -46.42 dB against
+                                                                       the model's -46.48 dB
+``identify_low_drive``            low-drive set refused                fails, committed. Full-drive NMSE
+                                                                       -55.3 dB before, -41.4 dB after
+``identify_track_noisy``          no commit of a truly worse set       fails. Registers live -17.66 dB and
+                                                                       candidate -20.71 dB, committed.
+                                                                       True NMSE -33.82 dB before, -30.23 dB
+                                                                       after
+================================  ===================================  ========================================
 
-``make test`` hands every name in ``TESTS`` to ``scripts/run_tests.py``. It
-runs one make with all the test targets (``-k``, ``--output-sync=target``
-and ``-j`` of half the cores) and prints one verdict per test and the
-summary line of every run. Each unit build compiles with two jobs
-(``JOBS=2``). The two harness builds are listed in ``TEST_FIRST`` and are
-placed ahead of the tests on the make command line, because make starts
-goals in order and every top-level test waits for one of them. They compile
-with ``FIRST_JOBS`` jobs (half the cores, at least two) and at -O1.
-
-A failing test listed in ``dv/tests/known_failures.txt`` is reported as
-``KNOWN-FAIL`` and does not fail ``make test``. A listed test that passes is
-reported, so that its entry can be removed. A failed harness build fails
-``make test`` even where no test reports it. ``.ci/run`` runs ``make lint``
-and ``make elab`` in the background during ``make test``, and ``make
-mutants`` after it.
-
-Run times
-~~~~~~~~~
-
-The times below were taken on the shared 8-core development machine, with
-two compile jobs per build and a load average between 7 and 30 from other
-work, so wall times are high and vary by up to a factor of two between
-runs. CPU times vary less.
-
-==========================================  ===============  ===============
-Step                                        Wall time        CPU time
-==========================================  ===============  ===============
-Macro harness build at -O2                  498 s            387 s
-Macro harness build at -O1                  359 s            209 s
-Small-cell harness build at -O2             116 s            117 s
-Former top-level harness build (-O2)        133 s            183 s
-Former identification harness build (-O2)   288 s            350 s
-identify_clocks run at -O2 and -O1          134 s and 147 s  38 s and 43 s
-Other identification runs, with scoring     7 to 52 s
-Top-level runs of either build              at most 4 s
-All 18 top-level tests with both harness    588 s            575 s
-builds, two jobs (``run_tests.py``)
-``make mutants`` with ``JOBS=2``, 21 rows   852 s            1,066 s
-==========================================  ===============  ===============
-
-The two Macro harness builds ran side by side, so their times compare. The
-former harness builds ran side by side earlier, at a lower load.
-
-The largest function of the Macro harness is the test coroutine of
-``identify_abort`` at about 40,000 lines of C++. Its file alone compiled in
-72 s at -O2, 32 s at -O1 and 9 s at -O0 on the loaded machine. Verilator
-inlines every task into the initial block that calls it, and it refuses to
-keep a task out of line when the task refers to a signal of the module
-(``IMPURE``), so the size grows with the number of calls.
+The figures are from ``make test-identify_<name>`` of each test. Both
+failures are features not yet built, and both tests are listed as known
+failures.

@@ -47,6 +47,10 @@
 
 `OZK_TB_TEST("clocks", test_clocks())
 `OZK_TB_TEST("diverge", test_diverge())
+
+`include "ozk_tb_test_enable_hold.svh"
+`OZK_TB_TEST("enable_hold", test_enable_hold())
+
 `OZK_TB_TEST("gain", test_identify(1'b1))
 `OZK_TB_TEST("linear", test_identify(1'b0))
 
@@ -55,6 +59,15 @@
 
 `include "ozk_tb_test_overrange.svh"
 `OZK_TB_TEST("overrange", test_overrange())
+
+`include "ozk_tb_test_low_drive.svh"
+`OZK_TB_TEST("low_drive", test_low_drive())
+
+`include "ozk_tb_test_lut_load_track.svh"
+`OZK_TB_TEST("lut_load_track", test_lut_load_track())
+
+`include "ozk_tb_test_reidentify_baseline.svh"
+`OZK_TB_TEST("reidentify_baseline", test_reidentify_baseline())
 
 `OZK_TB_TEST("rollback", test_rollback())
 `OZK_TB_TEST("selection", test_selection())
@@ -88,5 +101,8 @@
 
 `include "ozk_tb_test_swap_strobe.svh"
 `OZK_TB_TEST("swap_strobe", test_swap_strobe())
+
+`include "ozk_tb_test_track_noisy.svh"
+`OZK_TB_TEST("track_noisy", test_track_noisy())
 
 `endif
