@@ -688,26 +688,30 @@ identify_overrange     IDENTIFY with N = 2,048, L = 4, K = 1, aborted in PHASE_T
                        is forced on lane 0 of pair 515 of repetition 1 and on lane 1 of the
                        last pair of repetition 2 of the baseline capture. The committed OBS
                        bank must equal, sample by sample, the sum of repetitions 0, 3, 4 and 5
-                       of the logged ORx stream, each forced pair must land where planned, and
-                       the live NMSE registers must agree within 0.1 dB with the model's NMSE
-                       of the capture.
+                       of the logged ORx stream, each forced pair must land where planned,
+                       CAP_REJECTS must count two overrange rejections and no other, and the
+                       live NMSE registers must agree within 0.1 dB with the model's NMSE of
+                       the capture.
 identify_blanking      A reference IDENTIFY commits bank 0 (L = 1, K = 2). With
                        CAP_REJECT_LIMIT = 3 and L = 2 the ORx is then blanked from the first
                        PHASE_CAPTURE, and in a second job the PA output drops by 40 dB from
                        PHASE_BASELINE. Each job must end with ERR_CAP_REJECTS, JOB_ERROR and
-                       one log entry in the phase of the failed capture, and leave the live
+                       one log entry in the phase of the failed capture, with CAP_REJECTS
+                       counting four blanking rejections and no other, and leave the live
                        selection, the bank states and owners, the theta of bank 0 and one
                        period of traffic output as they were. The blanked job must end between
                        3 (N/2 + 16) + N/2 and 4 (N/2 + 16) + N/2 + 768 clocks after the
                        blanking, which brackets the decision of the fourth rejected repetition.
 identify_slip          The capture of identify_overrange with the ORx one sample late for
                        repetition 1 only, the step and its return placed in the gaps. OBS must
-                       be the sum of repetitions 0, 2, 3 and 4. After a reference commit, with
+                       be the sum of repetitions 0, 2, 3 and 4, and CAP_REJECTS must count one
+                       slip and no other rejection. After a reference commit, with
                        CAP_REJECT_LIMIT = 3 and L = 1, the ORx delay steps by one sample when
                        PHASE_TRIAL is seen, and in a second job when the first update pass
                        starts. The jobs must end with ERR_CAP_REJECTS logged in PHASE_VERIFY
-                       and in PHASE_CAPTURE of the next iteration, with the live set kept as in
-                       identify_blanking and the candidate not committed.
+                       and in PHASE_CAPTURE of the next iteration, with four slip rejections
+                       in CAP_REJECTS, the live set kept as in identify_blanking and the
+                       candidate not committed.
 identify_narrowband    After a reference commit the chain carries a 9.6 MHz tone of amplitude
                        0.25 (``corner_cases.py``), for which every basis column is a multiple
                        of x. With SOLVER_LOADING and SOLVER_COND_LIMIT at their reset values
@@ -724,8 +728,8 @@ identify_swap_strobe   After a reference commit, CH_CTRL.DPD_EN is cleared and s
 identify_slip_half48,  IDENTIFY with its own alignment estimate (16 lags), N = 2,048, L = 4,
 identify_slip_half50   K = 1, at a loop fraction of 0.48 or 0.50, with the ORx one sample late
                        for repetition 1 of the baseline. OBS must be the sum of repetitions 0,
-                       2, 3 and 4, so no good repetition is rejected and the slipped one is not
-                       accepted.
+                       2, 3 and 4 and CAP_REJECTS must count one slip, so no good repetition is
+                       rejected and the slipped one is not accepted.
 identify_abort_phases  IDENTIFY with the alignment estimate, TRACK, REF_CAPTURE and MONITOR
                        are each run once to record their phases, and then aborted in each of
                        them (N = 2,048, L = 1, K = 2, MARGIN = 0xFFFF so that no candidate
@@ -769,7 +773,7 @@ divergence at 1.5, 3 and 5 times 1/Jmax     none, one       none; one rerun then
 OBS with overrange in repetitions 1 and 2   exact           2,048 of 2,048 over repetitions 0, 3,
 (``identify_overrange``)                                    4 and 5, NMSE register within 0.01 dB
 blanked ORx and PA trip                     capture         both ERR_CAP_REJECTS, live set kept,
-(``identify_blanking``)                     rejects         5,121 clocks from blanking to the
+(``identify_blanking``)                     rejects         4,500 clocks from blanking to the
                                                             interrupt
 OBS with repetition 1 slipped               exact           2,048 of 2,048 over repetitions 0, 2,
 (``identify_slip``)                                         3 and 4
@@ -777,14 +781,14 @@ slip before verification and between        capture         both ERR_CAP_REJECTS
 iterations (``identify_slip``)              rejects in      the first logged in PHASE_TRIAL
                                             its phase       (fails)
 slip at loop fraction 0.48 and 0.50         exact           repetition 1 rejected and no other,
-(``identify_slip_half48``, ``_half50``)                     estimated delays 94.462 and 94.487
+(``identify_slip_half48``, ``_half50``)                     estimated delays 94.468 and 94.479
 tone with SOLVER_* at reset values          condition       ERR_CONDITION in PHASE_SOLVE, live
 (``identify_narrowband``)                   failure         set kept
 DPD enable and disable from 8 clocks        flips at        34 of 34 at a strobe, no mixed pair,
 before to 8 after a strobe                  strobes         one arm latency fits every flip
 (``identify_swap_strobe``)
-ABORT time in 31 job phases                 256 + W + R     26 within, 5 above (fails)
-(``identify_abort_phases``)
+ABORT time in 31 job phases                 256 + W + R     31 within, largest share of the
+(``identify_abort_phases``)                                 bound 1,128 of 1,280 clocks (UPDATE)
 ==========================================  ==============  =========================================
 
 The 20 dB SNR case with L = 64 has not been run. The model aligns the
@@ -795,21 +799,17 @@ the register in both laws (-48.98 dB against -48.88 dB for the linear law).
 
 ``identify_slip`` fails because the verification capture that fails on the
 slip is logged with PHASE_TRIAL although ``JOB_STATUS`` showed PHASE_VERIFY
-while it ran. ``identify_abort_phases`` fails in IDENTIFY only. An ABORT in
-PHASE_SETTLE, PHASE_CAPTURE, PHASE_TRIAL or PHASE_DECIDE takes 645 to 1,035
-clocks against the bound of 256, and one in PHASE_UPDATE takes 1,570 against
-1,280. The excess is close to one playback period (N/2 = 1,024 clocks), the
-longest wait for a repetition start before the flip back. Every TRACK,
-REF_CAPTURE and MONITOR phase is within its bound, and the two TRACK jobs
-with the strobes stopped end 20,014 and 20,018 clocks after the ABORT, inside
-the ``STROBE_TIMEOUT`` of 20,000 that the bound allows.
+while it ran. ``identify_abort_phases`` passes in all 31 phases. The two
+TRACK jobs with the strobes stopped end 20,042 and 20,047 clocks after the
+ABORT, inside the ``STROBE_TIMEOUT`` of 20,000 that the bound allows, and
+the VERIFY job is not part of the sweep.
 
 The corner-case tests read the rejection counts of the last capture in
-``CAP_REJECTS`` and expect them exactly. The narrowband test sets ``CAP_SLIP_COHERENCE`` to 0xFFFF because on a tone
-the slip check compares two equal lags. The swap test drives the arm by
-``CH_CTRL.DPD_EN``, whose latency from the APB write to the arm is not
-specified, so it shows one consistent latency rather than the exact clock
-of the arm.
+``CAP_REJECTS`` and expect them exactly. The narrowband test sets
+``CAP_SLIP_COHERENCE`` to 0xFFFF because on a tone the slip check compares
+two equal lags. The swap test drives the arm by ``CH_CTRL.DPD_EN``, whose
+latency from the APB write to the arm is not specified, so it shows one
+consistent latency rather than the exact clock of the arm.
 
 Test runner
 -----------
