@@ -787,8 +787,8 @@ tone with SOLVER_* at reset values          condition       ERR_CONDITION in PHA
 DPD enable and disable from 8 clocks        flips at        34 of 34 at a strobe, no mixed pair,
 before to 8 after a strobe                  strobes         one arm latency fits every flip
 (``identify_swap_strobe``)
-ABORT time in 31 job phases                 256 + W + R     31 within, largest share of the
-(``identify_abort_phases``)                                 bound 1,128 of 1,280 clocks (UPDATE)
+ABORT time in 31 job phases                 256 + W + R     31 within, closest 20,042 of 20,256
+(``identify_abort_phases``)                                 clocks (TRACK trial without strobes)
 ==========================================  ==============  =========================================
 
 The 20 dB SNR case with L = 64 has not been run. The model aligns the
