@@ -681,9 +681,56 @@ identify_average       Two IDENTIFY jobs with N = 2,048, L = 4, K = 1, aborted i
                        16-clock gap cadence, and the overrange must have hit the last pair of
                        a rejected repetition. The live NMSE registers must agree within 0.1 dB
                        with the model's NMSE of the same capture at the programmed D.
-identify_clocks        IDENTIFY with N = 8,192, K = 8, L = 16. It must commit, and both the
-                       testbench's count from the JOB_CMD access to the interrupt and
-                       JOB_CLOCKS must be at most 800,000.
+identify_clocks        IDENTIFY with N = 8,192, K = 8, L = 16 and the alignment left unknown
+                       (ORx delay 43, fraction 0.37, gain 0.83 at -47 degrees, the default
+                       search window). It must commit, and both the testbench's count from
+                       the JOB_CMD access to the interrupt and JOB_CLOCKS must be at most
+                       800,000. ``CH_ALIGN_*`` must then read ``KNOWN``, a delay within 0.005
+                       samples of the plant's and a c within 0.2 % of the plant's. The
+                       plant's delay is ``2 (ACT_LATENCY - 1)`` plus the ORx delay and
+                       fraction plus the delay at which the noiseless PA output best
+                       correlates with yd, and its gain g is that correlation over the energy
+                       of yd (``align_truth.py`` in ``dv/tests/cases``), so c = 1/g.
+identify_align_sweep   Linear memoryless PA, N = 2,048, K = 1, L = 1, window of lags 86 to
+                       101. Twenty IDENTIFY jobs with the ORx fraction at 0, 0.05, ..., 0.95,
+                       each aborted in its update pass, must each leave ``KNOWN`` set and a
+                       delay within 0.005 samples of the plant's. With the window at lags 90
+                       to 105 and fraction 0, a loop delay of 90 or 105 must be found, and 89
+                       or 106 must end the job with ``ERR_OUT_OF_WINDOW`` and JOB_ERROR, log it
+                       in PHASE_ALIGN, run no update pass, clear ``KNOWN`` and leave bypass
+                       live.
+identify_noise_gain    ORx blanked to noise alone (about 104 LSB RMS per component), N = 8,192,
+                       alignment programmed, every capture check at its reset value. For L =
+                       1, 2, ..., 64 an IDENTIFY is aborted after its first capture and both
+                       OBS banks are read through the capture window. The bank with the
+                       larger energy holds the L repetitions (the other holds L - 1, or
+                       nothing after the first job), and its power divided by L squared must
+                       be 10 log10(L) within 0.5 dB below the power of the L = 1 capture.
+identify_auto_step     N = 2,048, L = 4, alignment unknown, ``AUTO_STEP`` set, K = 1. Two
+                       jobs with ``CH_ALIGN_STEP`` at 0 and at 3/Jmax are aborted at the
+                       first phase shown after the update pass, before the baseline capture
+                       writes OBS. ``CH_ALIGN_STEP`` must equal 2/(Jmin + Jmax) within the
+                       quantization of Jmin and Jmax (Q4.12) and of the step (Q3.13), Jmin
+                       and Jmax being computed by the model from the committed OBS bank and
+                       REF at the estimated delay and fraction, as the gain estimate defines
+                       them.
+identify_align_loop40  As ``identify_clocks`` with N = 2,048, L = 8, K = 6, gamma = 1/Jmax. It
+                       must commit, and the closed-loop NMSE in traffic must be -40 dB or
+                       better, scored against g x at the forward latency because the
+                       estimated c makes g yd the learning target. ACLR is printed, with the
+                       fractional lag of the PA output and the NMSE once it is removed.
+identify_align_loop20  The same at 20 dB ORx SNR with L = 64. Its closed-loop NMSE must be
+                       at most 3 dB above that of a 40 dB run made by the same target.
+identify_peak_full     As ``identify_align_loop40`` with ``AUTO_STEP``, the traffic file
+                       rescaled so that its largest magnitude is 32767 and the PA saturation
+                       raised to 2.0 so that the peaks can pass. The correlator's saturation
+                       count must read zero and the closed loop must reach -40 dB.
+identify_peak_backoff  The same with the largest magnitude 20 dB below full scale.
+identify_step_bound    The memoryless PA of ``identify_diverge`` with gamma = 1.9/Jmax and
+                       2.5/Jmax. Neither may log ``ERR_DIVERGED``. The number of update reruns
+                       and the iteration of the first must equal those of the model's
+                       ``run_ilc`` on the same PA (none at 1.9/Jmax, one in iteration 2 at
+                       2.5/Jmax).
 identify_overrange     IDENTIFY with N = 2,048, L = 4, K = 1, aborted in PHASE_TRIAL. Overrange
                        is forced on lane 0 of pair 515 of repetition 1 and on lane 1 of the
                        last pair of repetition 2 of the baseline capture. The committed OBS
@@ -754,8 +801,34 @@ commit, against the desired signal at the plant's true delay.
 ==========================================  ==============  =========================================
 Figure                                      Target          Measured
 ==========================================  ==============  =========================================
-identification clocks, N = 8,192, K = 8,    800,000         718,548 (JOB_CLOCKS 718,547), committed
-L = 16 (``make test-identify_clocks``)
+identification clocks, N = 8,192, K = 8,    800,000         729,364 (JOB_CLOCKS 729,363), committed,
+L = 16, alignment estimated                                 alignment estimated
+(``make test-identify_clocks``)
+estimated delay against the plant in the    0.005 samples   -0.0140 (fails), c 0.011 % (limit 0.2 %)
+same run
+estimated delay, fraction 0 to 0.95,         0.005 samples   0.0193 at 0.90 (fails), 8 of 20 over
+N = 2,048 (``identify_align_sweep``)
+delay 90 and 105 in a window of 90 to 105,   found,          105 found, 90 found as 89.982 (fails),
+89 and 106 outside                           refused         89 and 106 refused with
+                                                             ERR_OUT_OF_WINDOW and KNOWN cleared
+averaging gain on noise alone, L = 2 to 64   0.5 dB          -0.055 dB at worst (18.11 dB at L = 64)
+(``identify_noise_gain``)
+automatic step against the model's           Q4.12 and       0.99915 against 0.99823 (fails),
+2/(Jmin + Jmax) (``identify_auto_step``)     Q3.13 steps     1.00403 against 1.00384
+closed-loop NMSE, alignment estimated,       -40 dB          -35.8 dB (fails), ACLR -66.7 dB, -54.8 dB
+40 dB ORx SNR, L = 8                                         without the PA output's 0.056-sample lag
+(``identify_align_loop40``)
+closed-loop NMSE, alignment estimated,       +3 dB           -35.7 dB, 0.1 dB better than its 40 dB
+20 dB ORx SNR, L = 64, against 40 dB                         run, ACLR -64.8 dB
+(``identify_align_loop20``)
+closed-loop NMSE, peak at full scale         -40 dB          -32.9 dB (fails), ACLR -51.7 dB, -45.7 dB
+(``identify_peak_full``)                                    without the 0.078-sample lag
+closed-loop NMSE, peak 20 dB below full      -40 dB          not reached, IDENTIFY ends with
+scale (``identify_peak_backoff``)                            ERR_NORM (fails)
+correlator saturation count, both peak       0               not readable (fails)
+tests
+steps 1.9 and 2.5 times 1/Jmax               model's         none; one rerun in iteration 2, as the
+(``identify_step_bound``)                    detections      model
 closed-loop NMSE, linear law, K = 6, L = 8  -40 dB          -56.0 dB, ACLR -63.4 dB
 at 40 dB ORx SNR (``identify_linear``)
 closed-loop NMSE, gain law, same settings   -40 dB          -56.3 dB, ACLR -63.8 dB
@@ -791,7 +864,10 @@ ABORT time in 31 job phases                 256 + W + R     31 within, closest 2
 (``identify_abort_phases``)                                 clocks (TRACK trial without strobes)
 ==========================================  ==============  =========================================
 
-The 20 dB SNR case with L = 64 has not been run. The model aligns the
+The 20 dB SNR case with L = 64 is ``identify_align_loop20``. The tests that
+estimate the alignment miss the 0.005-sample limit by up to 0.02 samples, and
+their closed loop sits near -35 dB because the PA output keeps a fractional
+lag of about 0.06 samples (see the known issues). The model aligns the
 captures with the Farrow taps of the observation unit. With its own
 least-squares filter instead, it put the candidate NMSE 0.10 dB away from
 the register in both laws (-48.98 dB against -48.88 dB for the linear law).
@@ -810,6 +886,80 @@ The corner-case tests read the rejection counts of the last capture in
 two equal lags. The swap test drives the arm by ``CH_CTRL.DPD_EN``, whose
 latency from the APB write to the arm is not specified, so it shows one
 consistent latency rather than the exact clock of the arm.
+
+Small-cell identification tests
+-------------------------------
+
+The Small-cell build has its own identification tests, compiled only into
+``build/top_tb/small``. They use the tasks of the Macro tests where these
+fit one memoryless branch, and their common sequence is in
+``dv/tb/identify/ozk_tb_test_small_identify.svh``. ``score_small.py``
+scores them against ``ozk_model.bin_fit`` and the bit-exact actuator model.
+The make rules are in ``dv/mk/top_small_identify.mk``.
+
+Chain 0 carries the N = 2,048 NR signal of the Macro tests. The PA is the
+static part of the plant (its filters cleared, gain 1.0) behind the 10-bit
+ORx at 40 dB SNR, with the delay, fraction, gain and phase of the Macro
+setup. IDENTIFY runs the linear law with L = 8, K = 6 and gamma = 1/Jmax on a
+REF loaded by REF_CAPTURE (``USE_REF``). ``TRACK_MU`` is 0.5, and
+``ILC_AMP_THRESHOLD`` and ``MARGIN`` keep their reset values (1024 LSB and
+1 dB). For tracking, the PA gain and phase then drift by -0.8 dB and 6
+degrees with a time constant of 2,000 samples, and the tests wait 12,288
+clocks (12 time constants) before the first TRACK.
+
+The x of a live capture cannot be read back, because the verification
+capture of the same TRACK overwrites REF within a few thousand clocks. The
+scoring takes x as the rotation of one traffic period with the largest
+correlation to the error in PLAY0, and it requires a normalized correlation
+of at least 0.5. This holds while the error follows x, as after a gain and
+phase drift, and a TRACK on a well-linearized chain would fail this check.
+
+===================  ========================================================================
+Test                 Stimulus and checks
+===================  ========================================================================
+small_identify       Bypass traffic, REF_CAPTURE and IDENTIFY. Both must end with
+                     ``ERR_NONE`` and bank 0 must be live and committed. The LUT read
+                     through the LUT window during the verification capture must equal
+                     the model's bin fit of REF and of the PLAY buffer of the last update
+                     pass, node for node. Traffic after the commit must equal the
+                     bit-exact actuator model with that LUT and lie within -60 dB NMSE of
+                     the double-precision model. The closed-loop NMSE at the PA output
+                     against the chain input at the plant's true delay must be -40 dB or
+                     better, with the best lag at zero.
+small_track          ``small_identify``, the drift and three commanded TRACK jobs, the
+                     third with ``MARGIN`` = 0xFFFF. Each candidate read in
+                     PHASE_VERIFY must equal the model's slope-scaled update of the live
+                     LUT, with the slope table of the fitted LUT, x as above and the error
+                     in PLAY0. The job code must follow the decision rule applied to the
+                     NMSE registers. A commit must improve the closed-loop NMSE by at least
+                     the margin. A rollback must log ``ERR_NOT_BETTER`` in PHASE_DECIDE.
+                     Traffic after each job must equal the bit-exact model of the live set.
+small_swaps          ``small_identify`` and two TRACK jobs, the second with
+                     ``MARGIN`` = 0xFFFF. The latency is fitted from the whole bypass
+                     segment and from the traffic after the commit, and it must be unique,
+                     the same in both and at most 32 clocks. No output pair may mix two
+                     sets in its lanes, in the IDENTIFY trial (bypass and candidate on yd)
+                     or in the TRACK trials in traffic, where the output must pass through
+                     the live set, the candidate and back after the rollback, in that order.
+===================  ========================================================================
+
+All three tests pass. The figures come from ``make test-small_identify``,
+``make test-small_track`` and ``make test-small_swaps``.
+
+=========================================  ==============  ==============================================
+Figure                                     Target          Measured
+=========================================  ==============  ==============================================
+LUT against the model's bin fit            exact           64 of 64 (35 nodes filled, none saturated)
+closed-loop NMSE, 10-bit ORx at 40 dB SNR  -40 dB          -67.9 dB, ACLR -74.3 dB
+NMSE registers, baseline and candidate                     -23.9 dB and -49.5 dB
+actuator output after the commit           bit-exact       3,996 pairs exact
+actuator against double precision          -60 dB          -78.9 dB
+TRACK candidates against the model         exact           64 of 64 in all three, 33 nodes moved
+closed loop through the drift              improves        -17.5, -21.9 and -26.1 dB after two commits
+TRACK with ``MARGIN`` = 0xFFFF             rollback        ``ERR_NOT_BETTER``, traffic on the kept set
+latency, bypass and DPD                    32 clocks       28 in both
+pairs mixing two sets                      none            none, 1 IDENTIFY flip and 3 TRACK flips
+=========================================  ==============  ==============================================
 
 Test runner
 -----------

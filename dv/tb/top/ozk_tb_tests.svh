@@ -15,9 +15,24 @@
 `include "ozk_tb_test_reset.svh"
 `OZK_TB_TEST("reset", test_reset())
 
+// Small-cell only
+`ifdef OZK_TB_SMALL
+
+`include "ozk_tb_test_small_identify.svh"
+`OZK_TB_TEST("small_identify", test_small_identify())
+
+`include "ozk_tb_test_small_swaps.svh"
+`OZK_TB_TEST("small_swaps", test_small_swaps())
+
+`include "ozk_tb_test_small_track.svh"
+`OZK_TB_TEST("small_track", test_small_track())
+
+`endif
+
 // Macro only
 `ifndef OZK_TB_SMALL
 
+`include "ozk_tb_align_tasks.svh"
 `include "ozk_tb_identify_tests.svh"
 `OZK_TB_TEST("abort", test_abort())
 
@@ -43,6 +58,26 @@
 
 `OZK_TB_TEST("rollback", test_rollback())
 `OZK_TB_TEST("selection", test_selection())
+
+`include "ozk_tb_test_align_loop.svh"
+`OZK_TB_TEST("align_loop20", test_align_loop(20.0, 6))
+`OZK_TB_TEST("align_loop40", test_align_loop(40.0, 3))
+
+`include "ozk_tb_test_align_sweep.svh"
+`OZK_TB_TEST("align_sweep", test_align_sweep())
+
+`include "ozk_tb_test_auto_step.svh"
+`OZK_TB_TEST("auto_step", test_auto_step())
+
+`include "ozk_tb_test_noise_gain.svh"
+`OZK_TB_TEST("noise_gain", test_noise_gain())
+
+`include "ozk_tb_test_column_scale.svh"
+`OZK_TB_TEST("peak_backoff", test_column_scale(20.0))
+`OZK_TB_TEST("peak_full", test_column_scale(0.0))
+
+`include "ozk_tb_test_step_bound.svh"
+`OZK_TB_TEST("step_bound", test_step_bound())
 
 `include "ozk_tb_test_slip.svh"
 `OZK_TB_TEST("slip", test_slip())

@@ -1,0 +1,50 @@
+# identification tests that leave the alignment to the estimate, on the Macro build of the top-level harness
+
+ALIGN_PLAIN := align_sweep noise_gain step_bound
+ALIGN_SCORED := auto_step align_loop40 align_loop20 peak_full peak_backoff
+TESTS += $(ALIGN_PLAIN:%=identify_%) $(ALIGN_SCORED:%=identify_%)
+ALIGN_INPUTS := $(IDENTIFY_INPUTS) $(IDENTIFY_CASES)/align_truth.txt $(IDENTIFY_CASES)/step_bound.txt
+
+# $(1) test, $(2) folder, $(3) cycle limit; a failed run is still scored for its figures
+define align_sim
+	@rm -rf $(2) && mkdir -p $(2)
+	-cd $(2) && $(abspath $(TOP_TB_MACRO)) +TEST=$(1) +NAME=identify_$(1) +CASES=$(abspath $(IDENTIFY_CASES)) \
+	  +MAX_CYCLES=$(3) $(IDENTIFY_RUN_FLAGS) > sim.log 2>&1; grep -E '^(PASS|FAIL|DONE|error)' sim.log
+endef
+
+# $(1) test, $(2) cycle limit
+define align_plain_rule
+.PHONY: test-identify_$(1)
+test-identify_$(1): $(TOP_TB_MACRO) $(ALIGN_INPUTS)
+	$(call align_sim,$(1),$(IDENTIFY_DIR)/$(1),$(2))
+	@grep -q '^PASS identify_$(1):' $(IDENTIFY_DIR)/$(1)/sim.log
+endef
+
+define align_scored_rule
+.PHONY: test-identify_$(1)
+test-identify_$(1): $(TOP_TB_MACRO) $(ALIGN_INPUTS)
+	$(call align_sim,$(1),$(IDENTIFY_DIR)/$(1),$(2))
+	$(PYTHON) dv/tb/identify/score_align.py $(1) $(IDENTIFY_DIR)/$(1)
+endef
+
+$(eval $(call align_plain_rule,align_sweep,600000))
+$(eval $(call align_plain_rule,noise_gain,6000000))
+$(eval $(call align_plain_rule,step_bound,800000))
+$(eval $(call align_scored_rule,auto_step,400000))
+$(eval $(call align_scored_rule,align_loop40,1000000))
+$(eval $(call align_scored_rule,peak_full,1000000))
+$(eval $(call align_scored_rule,peak_backoff,1000000))
+
+# the 20 dB run is judged against a 40 dB run of its own
+.PHONY: test-identify_align_loop20
+test-identify_align_loop20: $(TOP_TB_MACRO) $(ALIGN_INPUTS)
+	$(call align_sim,align_loop40,$(IDENTIFY_DIR)/align_loop20_reference,1000000)
+	$(call align_sim,align_loop20,$(IDENTIFY_DIR)/align_loop20,2000000)
+	$(PYTHON) dv/tb/identify/score_align.py align_loop20 $(IDENTIFY_DIR)/align_loop20 \
+	  $(IDENTIFY_DIR)/align_loop20_reference
+
+# regenerates the committed PA delay and gain and the step-bound detections; the tests use the committed files
+.PHONY: align-truth
+align-truth:
+	$(PYTHON) $(IDENTIFY_CASES)/align_truth.py --out $(IDENTIFY_CASES)
+	$(PYTHON) $(IDENTIFY_CASES)/step_bound_cases.py --out $(IDENTIFY_CASES)
