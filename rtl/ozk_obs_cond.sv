@@ -10,7 +10,6 @@ module ozk_obs_cond
     input logic [3:0] i_cond_log2_n,
     input cap_mode_e i_cond_mode,
     input logic [2:0] i_cond_log2_l,
-    input logic i_cond_short,
     input logic [ALIGN_DELAY_W-1:0] i_delay,
     input logic [ALIGN_FRAC_W-1:0] i_frac,
     input logic signed [ALIGN_GAIN_W-1:0] i_gain_i,
@@ -54,7 +53,6 @@ module ozk_obs_cond
   state_e state_r;
   logic [3:0] log2_n_r;
   logic [2:0] log2_l_r;
-  logic short_r;
   logic live_r;
   logic [WORD_LSB-1:0] offset_r;
   logic [COUNT_W-1:0] pair_r;
@@ -81,8 +79,7 @@ module ozk_obs_cond
       + CAP_INDEX_W'(FARROW_FIRST_OFFSET);
   assign obs_start_addr = start_index[CAP_INDEX_W-1:WORD_LSB];
 
-  // a short pass covers the samples of the delay search only
-  assign pairs = short_r ? COUNT_W'(1 << (MIN_LOG2_N - 1)) : COUNT_W'(1 << (log2_n_r - 4'd1));
+  assign pairs = COUNT_W'(1 << (log2_n_r - 4'd1));
   assign run = state_r == ST_RUN;
   assign obs_take = run;
   assign ref_take = run && pair_r >= COUNT_W'(LEAD);
@@ -129,7 +126,6 @@ module ozk_obs_cond
     if (state_r == ST_IDLE && i_cond_start) begin
       log2_n_r <= i_cond_log2_n;
       log2_l_r <= i_cond_log2_l;
-      short_r  <= i_cond_short;
       live_r   <= i_cond_mode == CAP_MODE_LIVE;
       offset_r <= start_index[WORD_LSB-1:0];
     end

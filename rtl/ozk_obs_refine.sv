@@ -11,7 +11,6 @@ module ozk_obs_refine
 
     // conditioned read stream, borrowed while busy
     output logic o_cond_start,
-    output logic o_cond_short,
     output logic [ALIGN_DELAY_W-1:0] o_cond_delay,
     output logic [ALIGN_FRAC_W-1:0] o_cond_frac,
     // the refinement reads the observation and REF of the stream only
@@ -125,7 +124,6 @@ module ozk_obs_refine
 
   assign o_cond_start = (state_r == ST_PROBE || state_r == ST_GAIN) && position_ready_r
       && !i_cond_busy;
-  assign o_cond_short = state_r inside {ST_PROBE, ST_PROBE_RUN};
   assign clear = o_cond_start;
   assign gain_pass = state_r inside {ST_GAIN, ST_GAIN_RUN, ST_GAIN_DRAIN};
   // Eight bits are taken at once while the top nine of every sum are sign

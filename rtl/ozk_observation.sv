@@ -257,7 +257,6 @@ module ozk_observation
   logic refine_done;
   logic refine_fail;
   logic refine_cond_start;
-  logic refine_cond_short;
   logic [ALIGN_DELAY_W-1:0] refine_cond_delay;
   logic [ALIGN_FRAC_W-1:0] refine_cond_frac;
   logic [ALIGN_DELAY_W-1:0] refine_delay;
@@ -278,7 +277,6 @@ module ozk_observation
       .i_frac          (search_frac),
       .i_amp_threshold (amp_threshold_r),
       .o_cond_start    (refine_cond_start),
-      .o_cond_short    (refine_cond_short),
       .o_cond_delay    (refine_cond_delay),
       .o_cond_frac     (refine_cond_frac),
       .i_cond          (cond_raw),
@@ -406,7 +404,6 @@ module ozk_observation
       .i_cond_log2_n     (refine_busy ? last_log2_n_r : i_cond_log2_n),
       .i_cond_mode       (refine_busy ? CAP_MODE_AVERAGED : i_cond_mode),
       .i_cond_log2_l     (refine_busy ? last_log2_l_r : i_cond_log2_l),
-      .i_cond_short      (refine_busy && refine_cond_short),
       .i_delay           (refine_busy ? refine_cond_delay : i_align.delay),
       .i_frac            (refine_busy ? refine_cond_frac : i_align.frac),
       .i_gain_i          (refine_busy ? UNIT_GAIN : i_align.gain_i),
