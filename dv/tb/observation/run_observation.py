@@ -23,6 +23,7 @@ SAMPLE_RATE = 614.4e6
 BAND_EDGE = 100e6
 ALIGN_LIMIT_DB = -50.0
 COND_START_LATENCY = 54
+SEARCH_SAMPLES = 1024
 FARROW_OFFSETS = np.arange(-2, 4)
 
 # slot owners: (memory, slot) -> set of (client, write)
@@ -1032,7 +1033,9 @@ def test_slip_clean(sim, workdir, rng):
     return f"steady delay {delay + frac} with D known: {l_reps} of {l_reps} repetitions kept, {n} sums exact"
 
 
-SEARCH_BUDGET = 15000
+# The planned 15,000 clocks grow by the three probe passes that now read all N samples
+# instead of 1,024, which is 3 * (4,096 - 512) clocks at N = 8,192.
+SEARCH_BUDGET = 15000 + 3 * (8192 // 2 - SEARCH_SAMPLES // 2)
 
 
 def test_search_budget(sim, workdir, rng):
@@ -1085,7 +1088,6 @@ def test_noise_gain(sim, workdir, rng):
 
 
 ERR_OUT_OF_WINDOW = 7
-SEARCH_SAMPLES = 1024
 
 
 def search_model(sums, ref, first, lags):
@@ -1119,15 +1121,15 @@ def farrow_taps(fraction):
     return np.array(taps)
 
 
-def refine_model(sums, ref, l_reps, first_estimate):
+def refine_model(sums, ref, l_reps, first_estimate, length=None):
     """Parabola through the correlation at the first estimate and a quarter sample either side.
 
     The capture is shifted by the Farrow filter with its quantized taps, and the correlation
-    covers the 1,024 samples of the search."""
+    covers the whole capture unless a shorter length is given."""
     n = len(ref)
     y = (sums[:, 0] + 1j * sums[:, 1]) / l_reps / ORX_FULL
     yd = ref / REF_FULL
-    m = np.arange(SEARCH_SAMPLES)
+    m = np.arange(length or n)
     start = int(round(first_estimate * 65536))
     power = []
     for step in (-1, 0, 1):
@@ -1234,6 +1236,35 @@ def test_fraction_sweep(sim, workdir, rng):
             f" {np.mean(bias):+.5f}, refinement model agrees within {worst_model:.4f}")
 
 
+def test_noise_sweep(sim, workdir, rng):
+    """Fraction sweep at N = 8,192 with strong ORx noise, against the 0.005-sample limit.
+
+    The same captures refined over the 1,024 samples of the search are scored too, to show that
+    the noise is strong enough to push a short refinement past the limit."""
+    worst = 0.0
+    worst_short = 0.0
+    worst_model = 0.0
+    for step in range(20):
+        tau = 31 + 0.05 * step
+        sub = workdir / f"f{step:02d}"
+        sub.mkdir(parents=True, exist_ok=True)
+        outcome = align_run(sim, sub, rng, tau, 24, 16, noise_lsb=NOISE_SWEEP_LSB, log2_n=13)
+        check(outcome is not None, f"no estimate at {tau}")
+        estimate = outcome["estimate"]
+        short = refine_model(outcome["sums"], outcome["ref"], outcome["l_reps"], outcome["first"],
+                             SEARCH_SAMPLES)
+        worst = max(worst, abs(estimate - tau))
+        worst_short = max(worst_short, abs(short - tau))
+        worst_model = max(worst_model, abs(estimate - outcome["model"]))
+    FIGURES["noisy fraction error"] = f"{worst:.4f}"
+    check(worst_short > 0.005, f"a 1,024-sample refinement stays within {worst_short:.4f}, the noise is too weak")
+    check(worst_model < 0.001, f"estimate differs from the refinement model by {worst_model:.4f}")
+    check(worst <= 0.005, f"worst fractional delay error {worst:.4f} samples with noise, limit 0.005")
+    return (f"noisy fraction sweep, N=8192, noise {NOISE_SWEEP_LSB} LSB: worst error {worst:.4f} samples"
+            f" (1,024-sample refinement {worst_short:.4f}), refinement model agrees within {worst_model:.4f}")
+
+
+NOISE_SWEEP_LSB = 150.0
 GAIN_LIMIT = 0.002
 LOOP_GAIN_LIMIT = 0.01
 LOOP_GAIN_ONE = 4096
@@ -1332,6 +1363,7 @@ ALIGN_TESTS = {
     "fraction_sweep": test_fraction_sweep,
     "gain": test_gain,
     "gain_no_extremes": test_gain_no_extremes,
+    "noise_sweep": test_noise_sweep,
 }
 
 
