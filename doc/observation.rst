@@ -354,12 +354,12 @@ Fractional refinement
 
 The parabola is biased by up to 0.03 samples for a 200 MHz signal at
 614.4 Msps, so the first estimate ``t0 = peak + delta`` is refined on the
-capture itself. The unit borrows the conditioned read stream for three short
-passes over the 1,024 samples of the search, with the OBS samples read at
+capture itself. The unit borrows the conditioned read stream for three
+passes over all N samples of the capture, with the OBS samples read at
 ``t0 - 1/4``, ``t0`` and ``t0 + 1/4`` through the Farrow filter, L of the
 capture and c = 1. Each pass forms
 
-``C = sum y_norm(i) conj(yd(i))`` for ``i`` = 0 to 1,023,
+``C = sum y_norm(i) conj(yd(i))`` for ``i`` = 0 to N - 1,
 
 with ``y_norm`` cut to 16 bits (1.0 is 16384) and ``yd`` the REF sample. The
 three sums are shifted left together, one bit a clock, until one of them
@@ -372,10 +372,27 @@ with the quotient from ``ozk_seq_div`` rounded down to 16 fraction bits and
 limited to a quarter sample. A curvature that is not positive leaves ``t0``
 in place. ``t`` is split into D and the fraction.
 
-The remaining error comes mostly from the Q2.13 rounding of the Farrow taps,
-which changes the filter gain by a slightly different amount at each probe.
-It reaches about 0.0013 samples at some fractions and averages out over the
-fractions, against the required 0.005 samples.
+Without noise the remaining error comes mostly from the Q2.13 rounding of the
+Farrow taps, which changes the filter gain by a slightly different amount at
+each probe. It reaches about 0.0013 samples at some fractions and averages
+out over the fractions, against the required 0.005 samples.
+
+ORx noise adds a random error whose spread falls with the square root of the
+number of samples correlated. The passes therefore read the whole capture and
+not only the 1,024 samples of the search, which would spread the estimate
+about 2.8 times wider at N = 8,192.
+
+=============================  =================  ===========================  ================
+Top-level test                 Capture            Delay error                  Limit
+=============================  =================  ===========================  ================
+``identify_align_sweep``       N = 2,048          -0.0061 worst of 20          0.005 (failing)
+                                                  fractions, 2 over the limit
+``identify_clocks``            N = 8,192, L = 16  -0.0041                      0.005
+=============================  =================  ===========================  ================
+
+The sweep at N = 2,048 (L = 1, ORx at 40 dB SNR) still spreads by about
+0.0027 samples rms over the 20 fractions. That is more than the ORx noise
+and the Farrow tap rounding account for, and the cause has not been found.
 
 Gain and loop gain extremes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -424,18 +441,20 @@ stays low. Neither ``i_cond_start`` nor ``i_cap_start`` may be raised then,
 because the search and the passes read the committed OBS bank on the
 conditioning slots, and the slip check of a capture would borrow the REF one.
 
-The identification budget allows 15,000 clocks for the search, the
-refinement and the gain estimate. With N = 8,192 and a window of 256 lags
-they take 14,906 clocks from the ``i_align_start`` clock to the result, of
-which the search takes 8,780 (``make test-observation_unit``). The time does
+With N = 8,192 and a window of 256 lags the search, the refinement and the
+gain estimate take 25,655 clocks from the ``i_align_start`` clock to the
+result, of which the search takes 8,780 (``make test-observation_unit``).
+Each of the four passes takes N/2 clocks plus its start latency. The time does
 not depend on the data, apart from a few clocks of slot phase and of
-normalization in the refinement.
+normalization in the refinement. A whole identification with N = 8,192,
+K = 8 and L = 16 and the alignment estimated takes 740,112 clocks from the
+command to the interrupt (``make test-identify_clocks``), against the
+specification's 800,000.
 
 Conditioned read stream
 -----------------------
 
-``i_cond_start`` starts one pass over N samples (1,024 in a short pass of the
-refinement). The PLAY buffer, N, L, the
+``i_cond_start`` starts one pass over N samples. The PLAY buffer, N, L, the
 mode and the alignment (D, fraction, c) are latched on the start clock. The
 stream reads REF (slot 2), the named PLAY buffer (slot 1) and the committed
 OBS bank (slot 2) through three word readers. Output starts once the filter
@@ -669,8 +688,8 @@ slip threshold      the stepped capture of slip, REF, with                     1
                     CAP_SLIP_COHERENCE once just over and once just under the  17,177: 4 slips, ERR_CAP_REJECTS
                     lag-0 coherence of the stepped repetitions (17,351 to
                     17,688), in the same power of two as the lag-0 power
-search budget       N = 8,192, L = 1, window 40 to 295, delay 217.3,           14,906 clocks (limit 15,000),
-                    timed from i_align_start to the result                     estimate 217.2992
+search budget       N = 8,192, L = 1, window 40 to 295, delay 217.3,           25,655 clocks (plan 25,752),
+                    timed from i_align_start to the result                     estimate 217.3009
 half sample         N = 1,024, L = 8, delay 12.48 and 12.50, aligned on a      stored pattern, steady: all
                     first capture, then a second capture with that             kept, step: 4 slips,
                     alignment, steady or with a one-sample step before         ERR_CAP_REJECTS
@@ -697,4 +716,7 @@ gain                N = 4,096, L = 4, delay 23.37, threshold 0.05           c wi
                                                                             Jmin 0.04 %, Jmax 0.41 %
                                                                             (limit 1 %)
 gain, no extremes   the same with the threshold above every ``|yd|``        c as above, no extremes pulse
+noise sweep         delay 31 + 0.05 k for k = 0 to 19, N = 8,192, L = 1,    worst error 0.0047 (limit 0.005),
+                    ORx noise of 150 LSB rms                                model within 0.0001, 0.0103
+                                                                            when refined over 1,024 samples
 ==================  ======================================================  ================================
