@@ -234,7 +234,7 @@ Phase at the ABORT (``JOB_STATUS.PHASE``)  Job                                  
 =========================================  ==========================================  =========================================
 REF, SETTLE, CAPTURE, TRIAL, DECIDE        all                                         0
 INIT, UPDATE, VERIFY                       all                                         N/2
-ALIGN                                      IDENTIFY                                    5,000 ceil((LAGS + 2)/16) + N/2 + 4,000
+ALIGN                                      IDENTIFY                                    5,000 ceil((LAGS + 2)/16) + 2N + 4,000
 FIT, SOLVE, LUT                            IDENTIFY, TRACK                             35,000
 BASELINE                                   IDENTIFY                                    35,000
 BASELINE                                   VERIFY                                      N/2
@@ -245,8 +245,8 @@ RESTORE                                    REF_CAPTURE, MONITOR, TRACK          
 ``N/2`` is the rest of the read stream of a stopped pass, or in RESTORE the
 wait for the next repetition start of the playback. The ALIGN term bounds
 the rest of the delay search (``ceil((LAGS + 2)/16)`` passes of at most
-5,000 clocks each when the background slot is shared), the refinement and
-the gain pass. The 35,000 clocks are the limit the solver and the LUT
+5,000 clocks each when the background slot is shared), the three refinement
+passes over the whole capture and the gain pass. The 35,000 clocks are the limit the solver and the LUT
 generator must meet together, because a solve or build that has started
 always finishes.
 

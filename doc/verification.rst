@@ -871,7 +871,6 @@ lag of about 0.06 samples (see the known issues). The model aligns the
 captures with the Farrow taps of the observation unit. With its own
 least-squares filter instead, it put the candidate NMSE 0.10 dB away from
 the register in both laws (-48.98 dB against -48.88 dB for the linear law).
-``identify_abort`` fails in its ownership sequence (see the known issues).
 
 ``identify_slip`` fails because the verification capture that fails on the
 slip is logged with PHASE_TRIAL although ``JOB_STATUS`` showed PHASE_VERIFY

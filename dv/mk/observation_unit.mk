@@ -20,7 +20,16 @@ $(OBS_UNIT_BUILD)/obj/Vtb: $(OBS_UNIT_RTL) $(OBS_UNIT_TB)
 
 .PHONY: test-observation_unit
 test-observation_unit: $(OBS_UNIT_BUILD)/obj/Vtb
-	$(PYTHON) dv/tb/observation/run_observation.py --sim $< --workdir $(OBS_UNIT_BUILD)/run
+	$(PYTHON) dv/tb/observation/run_observation.py --sim $< --workdir $(OBS_UNIT_BUILD)/run \
+	  --skip search_budget
+
+# the clock budget of search, refinement and gain on its own, a listed known failure
+TESTS += observation_budget
+
+.PHONY: test-observation_budget
+test-observation_budget: $(OBS_UNIT_BUILD)/obj/Vtb
+	$(PYTHON) dv/tb/observation/run_observation.py --sim $< --workdir $(OBS_UNIT_BUILD)/budget \
+	  --only search_budget
 
 # one-port RAM wrapper on its macro tiling, with behavioral stand-ins for the macros
 TESTS += observation_ram

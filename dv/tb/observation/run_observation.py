@@ -16,7 +16,7 @@ GAIN_ONE = 1 << 18
 GAP_CLOCKS = 16
 DECIDE_DELAY = 12
 READ_LATENCY = 2
-BACKGROUND = {7, 8, 9}
+BACKGROUND = {7, 8}
 ERR_CAP_REJECTS, ERR_CAP_WATCHDOG = 5, 6
 OVERRANGE, GAP, BLANKING, SLIP = range(4)
 SAMPLE_RATE = 614.4e6
@@ -1033,9 +1033,7 @@ def test_slip_clean(sim, workdir, rng):
     return f"steady delay {delay + frac} with D known: {l_reps} of {l_reps} repetitions kept, {n} sums exact"
 
 
-# The planned 15,000 clocks grow by the three probe passes that now read all N samples
-# instead of 1,024, which is 3 * (4,096 - 512) clocks at N = 8,192.
-SEARCH_BUDGET = 15000 + 3 * (8192 // 2 - SEARCH_SAMPLES // 2)
+SEARCH_BUDGET = 15000
 
 
 def test_search_budget(sim, workdir, rng):
@@ -1372,6 +1370,7 @@ def main():
     parser.add_argument("--sim", required=True)
     parser.add_argument("--workdir", required=True)
     parser.add_argument("--only", nargs="*")
+    parser.add_argument("--skip", nargs="*", default=[])
     parser.add_argument("--suite", choices=("unit", "align"), default="unit")
     args = parser.parse_args()
     sim = str(pathlib.Path(args.sim).resolve())
@@ -1386,7 +1385,7 @@ def main():
         lines.append(f"FAIL farrow: {error}")
     suite = TESTS if args.suite == "unit" else ALIGN_TESTS
     for seed, (name, test) in enumerate(suite.items()):
-        if args.only and name not in args.only:
+        if (args.only and name not in args.only) or name in args.skip:
             continue
         workdir = root / name
         workdir.mkdir(parents=True, exist_ok=True)
