@@ -57,6 +57,15 @@ def path_slack(table, path, title, corner):
     return number(r"^\s*(-?\d+\.\d+)\s+slack \((?:MET|VIOLATED)\)", body, f"slack in '{title}'")
 
 
+def path_ends(table, path, title):
+    body = section(table, path, title)
+    start = re.search(r"^Startpoint: (\S+)", body, flags=re.M)
+    end = re.search(r"^Endpoint: (\S+)", body, flags=re.M)
+    if not start or not end:
+        fail(f"no start or end point in '{title}' of {path}")
+    return start.group(1), end.group(1)
+
+
 parser = argparse.ArgumentParser()
 parser.add_argument("--stage", choices=["synth", "finish"], required=True)
 parser.add_argument("--slow-corner", default="WC")
@@ -72,8 +81,9 @@ if args.stage == "synth":
     worst = number(r"worst slack max (-?\d+\.\d+)", section(table, report, "report_worst_slack"),
                    "worst setup slack")
     setup = path_slack(table, report, "report_checks -path_delay max", args.slow_corner)
+    start, end = path_ends(table, report, "report_checks -path_delay max")
     print(f"synth: {cells} cells, worst setup slack {worst:.1f} ps "
-          f"(critical path {setup:.1f} ps at {args.slow_corner})")
+          f"(critical path {setup:.1f} ps at {args.slow_corner}, {start} to {end})")
     sys.exit(1 if worst < 0 or setup < 0 else 0)
 
 report = only_file(args.work, "reports/*/*/*/6_finish.rpt")

@@ -5,3 +5,7 @@ UNIT_SOURCES = \
   ozk_corr_tile.sv
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
+
+# Each lane is mapped once as its own module, because the flat tile of 64
+# lanes does not map in reasonable time.
+export SYNTH_HIERARCHICAL = 1

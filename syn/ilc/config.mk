@@ -18,3 +18,8 @@ UNIT_SOURCES = \
   ozk_ilc.sv
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
+
+# The square-root seed table (256 x 17 bits) is a constant case statement that
+# Yosys collects as a ROM and then maps to gates. The limit is raised to the
+# size of that table and no further.
+export SYNTH_MEMORY_MAX_BITS = 4352
