@@ -101,10 +101,27 @@ flow-setup:
 	fi
 	@mkdir -p $(FLOW_DIR)
 
+# A black-box module has no LEF view, so the stock report cannot load the
+# netlist. Such a unit is timed by OpenSTA with syn/sta.tcl instead.
+STA ?= sta
+SYNTH_STA_ONLY := $(shell grep -qs '^export SYNTH_BLACKBOXES' $(SYNTH_CONFIG) && echo 1)
+flow_var = $$($(FLOW_MAKE) -s --no-print-directory print-$(1) | sed -n 's/^$(1): //p')
+
 # the reset is left untimed before placement, see syn/constraint.sdc
 synth: flow-setup
+ifeq ($(SYNTH_STA_ONLY),1)
+	@set -o pipefail; export OZK_RESET_UNTIMED=1; \
+	{ results=$(call flow_var,RESULTS_DIR) && test -n "$$results" \
+	  && $(FLOW_MAKE) clean_synth && $(FLOW_MAKE) $$results/1_2_yosys.v \
+	  && env RESULTS_DIR=$$results REPORTS_DIR=$(call flow_var,REPORTS_DIR) \
+	    DESIGN_NAME=$(call flow_var,DESIGN_NAME) SYNTH_BLACKBOXES="$(call flow_var,SYNTH_BLACKBOXES)" \
+	    WC_LIB_FILES="$(call flow_var,WC_LIB_FILES)" BC_LIB_FILES="$(call flow_var,BC_LIB_FILES)" \
+	    $(STA) -exit -no_init syn/sta.tcl; } > $(FLOW_DIR)/synth.log 2>&1 \
+	  || { echo "synth $(SYNTH_DESIGN): flow failed, log $(FLOW_DIR)/synth.log"; exit 1; }
+else
 	@OZK_RESET_UNTIMED=1 $(FLOW_MAKE) clean_synth synth-report > $(FLOW_DIR)/synth.log 2>&1 \
 	  || { echo "synth $(SYNTH_DESIGN): flow failed, log $(FLOW_DIR)/synth.log"; exit 1; }
+endif
 	@$(PYTHON) scripts/flow_report.py --stage synth $(FLOW_DIR)
 
 synth-units:

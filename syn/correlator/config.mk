@@ -12,6 +12,6 @@ UNIT_SOURCES = \
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
 
-# The tile holds 64 lanes and is timed on its own (corr_tile, corr_lane), so
-# here it is a black box and only the shell around it is mapped.
+# The tile holds 64 lanes and is timed on its own (corr_tile_shell, corr_lane),
+# so here it is a black box and only the shell around it is mapped.
 export SYNTH_BLACKBOXES = ozk_corr_tile
