@@ -81,8 +81,8 @@ $(SHIPPED:%=elab-%): elab-%:
 
 # synthesis and layout in the stock flow, outside the repository
 SYNTH_DESIGN ?= actuator
-SYNTH_UNITS ?= actuator observation capture_mem ilc corr_tile correlator solver lut_gen \
-  bank_mgr seq regs bin_fit
+SYNTH_UNITS ?= actuator observation capture_mem ilc corr_lane corr_tile_shell correlator solver \
+  lut_gen bank_mgr seq regs bin_fit
 SYNTH_MIN_FREE_GB ?= 8
 FLOW_WORK ?= /tmp/ozk_flow
 SYNTH_CONFIG := syn/$(SYNTH_DESIGN)/config.mk
@@ -127,8 +127,9 @@ endif
 synth-units:
 	@set -o pipefail; status=0; \
 	for unit in $(SYNTH_UNITS); do \
-	  line=$$($(MAKE) --no-print-directory synth SYNTH_DESIGN=$$unit 2>&1 | tail -n 1) || status=1; \
-	  printf '%-12s %s\n' "$$unit" "$$line"; \
+	  out=$$($(MAKE) --no-print-directory synth SYNTH_DESIGN=$$unit 2>&1) || status=1; \
+	  line=$$(printf '%s\n' "$$out" | grep -E '^(synth|flow)' | tail -n 1); \
+	  printf '%-16s %s\n' "$$unit" "$${line:-no result line}"; \
 	done; \
 	exit $$status
 
