@@ -210,6 +210,160 @@ fails if a report or section is missing or the slack is negative.
 negative setup or hold slack or any violation in the router DRC report.
 Both targets start from a clean flow folder.
 
+Unit timing
+-----------
+
+Every unit is synthesized and timed on its own by ``make synth
+SYNTH_DESIGN=<unit>``. ``make synth-units`` runs the units of
+``SYNTH_UNITS`` one after another and prints one result line for each. All
+units share ``syn/common.mk`` and ``syn/constraint.sdc``. A unit's own
+``syn/<unit>/config.mk`` gives only its top module, its sources, its top-level
+parameters and the fakeram macros it uses, and then includes the shared file.
+The shared file sets the ASAP7 platform, the slang frontend, the slow corner
+(``WC``) for synthesis with both corners for timing, and the Liberty and LEF
+files of the listed macros.
+
+The constraint is a 3,255 ps clock on ``i_clk`` (307.2 MHz). Every other port
+has a maximum input or output delay of 651 ps (20% of the period) and a
+minimum of 50 ps. The reset net is not buffered until placement, so ``make
+synth`` sets ``OZK_RESET_UNTIMED`` and the constraint file then declares a
+false path from ``i_rst_n``. Only data paths are timed after synthesis, and
+``make pnr`` times the reset as well. A target refuses to start when less than
+8 GB of memory is available.
+
+The following units deviate from the shared settings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Unit
+     - Setting and reason
+   * - ``actuator``
+     - Hierarchical synthesis with area mapping, because a flat netlist of
+       twelve branches does not map in reasonable time.
+   * - ``ilc``
+     - ``SYNTH_MEMORY_MAX_BITS`` is 4,352, because Yosys collects the 256 x 17
+       square-root seed table as a ROM before mapping it to gates.
+   * - ``corr_lane``
+     - One lane of the correlator tile with an 18-bit ``B`` operand
+       (``B_W = 18``), the wider of its two shapes.
+   * - ``corr_tile_shell``
+     - The correlator tile with its 64 lanes as black boxes.
+   * - ``correlator``
+     - The correlator with its tile as a black box.
+   * - ``corr_tile``
+     - Hierarchical synthesis of the whole tile, with each lane mapped as its
+       own module.
+
+The figures below are post-synthesis at the slow corner, before placement,
+with ideal clocks and without wire parasitics, and include the port delays. Each was
+measured with ``make synth SYNTH_DESIGN=<unit>`` on the RTL of this branch.
+The correlator is the exception. Its netlist came from that target before the
+target could time a black box, and it was then timed by ``syn/sta.tcl`` by
+hand.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 12 14 40
+
+   * - ``SYNTH_DESIGN``
+     - Top
+     - Cells
+     - Worst setup slack
+     - Worst path
+   * - ``observation``
+     - ``ozk_observation``
+     - 458,046
+     - +1,007.0 ps
+     - the reject count of ``u_capture`` to ``o_cap_reason`` through a
+       compare
+   * - ``capture_mem``
+     - ``ozk_capture_mem``
+     - 46,767
+     - +1,552.6 ps
+     - ``i_req`` to ``o_rsp``, without a register
+   * - ``ilc``
+     - ``ozk_ilc``
+     - 144,163
+     - +1,488.1 ps
+     - ``seed_r`` to ``product_r`` in the reciprocal of a gain lane
+   * - ``corr_lane``
+     - ``ozk_corr_lane``
+     - 9,832
+     - +1,247.1 ps
+     - ``i_b_i`` to the product register ``ii_r``
+   * - ``corr_tile_shell``
+     - ``ozk_corr_tile``
+     - 20,525
+     - +2,277.4 ps
+     - ``i_read_col`` to the read-back register ``pick_re_r``
+   * - ``correlator``
+     - ``ozk_correlator``
+     - 396,398
+     - +1,512.1 ps
+     - ``coeff_power_r`` to ``product_i_r`` in the basis generator
+   * - ``solver``
+     - ``ozk_solver``
+     - 59,683
+     - +1,729.0 ps
+     - ``slot_r`` to the first multiplier stage of ``u_cmac``
+   * - ``lut_gen``
+     - ``ozk_lut_gen``
+     - 26,523
+     - +1,889.8 ps
+     - within the FP32 multiplier ``u_mul_im``
+   * - ``bank_mgr``
+     - ``ozk_bank_mgr``
+     - 2,257
+     - +1,468.2 ps
+     - ``i_job_chain`` to ``o_lut_wr``, without a register
+   * - ``seq``
+     - ``ozk_seq``
+     - 11,939
+     - +1,363.0 ps
+     - ``i_bank_status`` to ``o_align``, without a register
+   * - ``regs``
+     - ``ozk_regs``
+     - 32,428
+     - +1,031.2 ps
+     - ``i_paddr`` to ``o_pslverr``, without a register
+   * - ``bin_fit``
+     - ``ozk_bin_fit``
+     - 86,108
+     - +1,435.1 ps
+     - within the CORDIC magnitude ``u_gain_mag``
+
+Every unit timed here meets 307.2 MHz at the slow corner after synthesis. The
+smallest margin is +1,007.0 ps, in the observation unit. The paths marked as
+without a register run from an input port to an output port through logic
+only, so each is charged both port delays. They will have to be timed again
+across unit boundaries when the whole build is synthesized. A check with
+``check_setup`` in OpenSTA found no unclocked or unconstrained endpoint in
+any unit without a black box.
+
+The ILC engine, the bin fitter, the solver, the capture memory and the
+observation unit are above 40,000 cells and were timed at full size, because
+their synthesis finished in reasonable time. The correlator tile of 64 lanes
+is timed at reduced size in two parts: one lane alone (``corr_lane``) and the
+tile with its lanes as black boxes (``corr_tile_shell``). The correlator shell
+is timed with its tile as a black box (``correlator``). A path that starts or
+ends at a black-box pin is not timed. These are the lane outputs into the
+read-back register of the tile, and the tile read port into the two FP32
+converters of the shell (98 endpoints, listed under ``check_setup`` in the
+report).
+
+A black-box module has no LEF view, so the stock flow cannot load such a
+netlist. For a unit whose configuration sets ``SYNTH_BLACKBOXES``, ``make
+synth`` stops the flow after Yosys and times the netlist with OpenSTA
+(``syn/sta.tcl``), which writes the same report sections as the stock flow
+and adds the ``check_setup`` list.
+
+The actuator was not synthesized again for this table. Its flow variables
+resolve to the same values as before the shared configuration. The figures
+in the actuator chapter were measured before this change, with the reset
+timed.
+
 Continuous integration
 ----------------------
 
