@@ -259,9 +259,6 @@ The following units deviate from the shared settings.
 The figures below are post-synthesis at the slow corner, before placement,
 with ideal clocks and without wire parasitics, and include the port delays. Each was
 measured with ``make synth SYNTH_DESIGN=<unit>`` on the RTL of this branch.
-The correlator is the exception. Its netlist came from that target before the
-target could time a black box, and it was then timed by ``syn/sta.tcl`` by
-hand.
 
 .. list-table::
    :header-rows: 1
