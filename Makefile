@@ -81,8 +81,8 @@ $(SHIPPED:%=elab-%): elab-%:
 
 # synthesis and layout in the stock flow, outside the repository
 SYNTH_DESIGN ?= actuator
-SYNTH_UNITS ?= actuator observation capture_mem ilc corr_lane corr_tile_shell correlator solver \
-  lut_gen bank_mgr seq regs bin_fit
+SYNTH_UNITS ?= actuator observation capture_mem ilc corr_lane corr_tile_shell corr_tile correlator \
+  solver lut_gen bank_mgr seq regs bin_fit
 SYNTH_MIN_FREE_GB ?= 8
 FLOW_WORK ?= /tmp/ozk_flow
 SYNTH_CONFIG := syn/$(SYNTH_DESIGN)/config.mk

@@ -290,6 +290,12 @@ measured with ``make synth SYNTH_DESIGN=<unit>`` on the RTL of this branch.
      - 9,832
      - +1,247.1 ps
      - ``i_b_i`` to the product register ``ii_r``
+   * - ``corr_tile``
+     - ``ozk_corr_tile``
+     - 626,680
+     - +1,668.7 ps
+     - the operand bus ``col_bus_q_r`` to the product register ``iq_r`` of a
+       lane
    * - ``corr_tile_shell``
      - ``ozk_corr_tile``
      - 20,525
@@ -337,18 +343,19 @@ without a register run from an input port to an output port through logic
 only, so each is charged both port delays. They will have to be timed again
 across unit boundaries when the whole build is synthesized. A check with
 ``check_setup`` in OpenSTA found no unclocked or unconstrained endpoint in
-any unit without a black box.
+the units without a black box. The full tile was not checked this way.
 
-The ILC engine, the bin fitter, the solver, the capture memory and the
-observation unit are above 40,000 cells and were timed at full size, because
-their synthesis finished in reasonable time. The correlator tile of 64 lanes
-is timed at reduced size in two parts: one lane alone (``corr_lane``) and the
-tile with its lanes as black boxes (``corr_tile_shell``). The correlator shell
-is timed with its tile as a black box (``correlator``). A path that starts or
-ends at a black-box pin is not timed. These are the lane outputs into the
-read-back register of the tile, and the tile read port into the two FP32
-converters of the shell (98 endpoints, listed under ``check_setup`` in the
-report).
+The ILC engine, the bin fitter, the solver, the capture memory, the
+observation unit and the correlator tile are above 40,000 cells and were
+timed at full size, because their synthesis finished in reasonable time. The
+tile is also timed at reduced size in two parts, one lane alone
+(``corr_lane``) and the tile with its lanes as black boxes
+(``corr_tile_shell``), which take minutes instead of about an hour. The
+correlator is timed only at reduced size, with its tile as a black box
+(``correlator``). A path that starts or ends at a black-box pin is not timed.
+These are the lane outputs into the read-back register of the tile shell, and
+the tile read port into the two FP32 converters of the correlator (98
+endpoints, listed under ``check_setup`` in the report).
 
 A black-box module has no LEF view, so the stock flow cannot load such a
 netlist. For a unit whose configuration sets ``SYNTH_BLACKBOXES``, ``make
