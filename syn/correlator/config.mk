@@ -6,6 +6,7 @@ UNIT_SOURCES = \
   ozk_fp_from_fixed.sv \
   ozk_corr_reader.sv \
   ozk_corr_basis.sv \
+  ozk_corr_scale.sv \
   ozk_corr_lane.sv \
   ozk_corr_tile.sv \
   ozk_correlator.sv

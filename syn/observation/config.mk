@@ -16,6 +16,7 @@ UNIT_SOURCES = \
   ozk_obs_gain.sv \
   ozk_obs_cond.sv \
   ozk_obs_slip.sv \
+  ozk_obs_search_stream.sv \
   ozk_obs_search.sv \
   ozk_obs_accumulator.sv \
   ozk_obs_gain_est.sv \

@@ -9,6 +9,8 @@ UNIT_SOURCES = \
   ozk_seq_ilc.sv \
   ozk_seq_trial.sv \
   ozk_seq_decide.sv \
+  ozk_seq_own.sv \
+  ozk_seq_score.sv \
   ozk_seq.sv
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk

@@ -11,6 +11,10 @@ UNIT_SOURCES = \
   ozk_fp_cmac.sv \
   ozk_fp_rsqrt_seed.sv \
   ozk_fp_rsqrt.sv \
+  ozk_solver_factor.sv \
+  ozk_solver_substitution.sv \
+  ozk_solver_check.sv \
+  ozk_solver_theta.sv \
   ozk_solver_seq.sv \
   ozk_solver.sv
 RAM_MACROS = fakeram7_128x64
