@@ -29,16 +29,16 @@ First review
      - high
      - Read offset and lane swap apply in averaged mode only, live mode
        applies them at capture
-     - ``make test-observation_unit`` (live stream alignment), top-level MONITOR with odd and even D not built yet
+     - ``make test-observation_unit`` (live stream alignment), ``make test-identify_average`` (averaged path with D = 94 and 95)
    * - A three-point parabolic fit of the fractional delay is biased (0.272
        for a true 0.30), an alignment floor of -35.7 dB
      - high
      - Refinement through the Farrow at delta -/+ 1/4 and a second fit
-     - ``make test-observation_align`` (fraction swept over [0, 1) in 0.05 steps, worst 0.0013 samples)
+     - ``make test-observation_align`` (fraction swept over [0, 1) in 0.05 steps, worst 0.0013 samples), ``make test-identify_align_sweep`` at the top level (fails, worst 0.0061 samples), ``make test-identify_clocks``
    * - Automatic step taken from the pass that already used the old step
      - medium
      - Gain extremes taken during the gain estimate of the first capture
-     - ``make test-ilc_unit`` (automatic step with the register at 0 and at 3/Jmax), top-level test not built yet
+     - ``make test-ilc_unit`` (automatic step with the register at 0 and at 3/Jmax), ``make test-identify_auto_step`` at the top level (fails by 0.0009 in one of two jobs)
    * - Tracking step ignores the loop gain, so drift is never tracked with
        gavg = 2 and mu = 1
      - medium
@@ -49,13 +49,13 @@ First review
      - Strobe timeout applies an armed change at the next pair, ABORT
        withdraws an unflipped trial, return to traffic after the rollback
        acknowledge
-     - ``make test-actuator_swap`` (strobe timeouts), ``make formal`` (select controller), ABORT of a tracking trial with strobes stopped not built yet
+     - ``make test-actuator_swap`` (strobe timeouts), ``make formal`` (select controller), ``make test-identify_abort_phases`` (ABORT of a tracking trial with strobes stopped)
    * - A one-sample delay step between baseline and verification lets a
        candidate commit against a falsely bad baseline
      - high
      - Every repetition of every capture is correlated with REF at D-1, D
        and D+1 once D is known
-     - ``make test-observation_unit`` (slip against REF within a capture), slip between two captures at the top level not built yet
+     - ``make test-observation_unit`` (slip against REF within a capture), ``make test-identify_slip`` (slip within a capture, before the verification and between ILC iterations, fails on the logged phase)
    * - Bank valid bits and bypass were outside the swap, so the first trial
        after reset used an unwritten bank
      - high
@@ -68,7 +68,7 @@ First review
      - medium
      - Two PLAY buffers, the pass is rerun from the intact u(k) with the
        halved step, check from k = 2
-     - ``make test-model_selfcheck`` (theory), ``make test-ilc_unit`` (halving and rerun), ``make test-identify_diverge`` at the top level
+     - ``make test-model_selfcheck`` (theory), ``make test-ilc_unit`` (halving and rerun), ``make test-identify_diverge`` and ``make test-identify_step_bound`` at the top level
    * - REF and shadow banks had no owner between jobs, so a timer job
        overwrote a loaded set
      - medium
@@ -83,7 +83,7 @@ First review
    * - Slip check rejected noise-only repetitions, so L = 64 never completed
      - medium
      - Slip test decides only above a lag-0 coherence threshold
-     - ``make test-observation_unit`` (noise only, L = 64, averaging gain 17.82 dB)
+     - ``make test-observation_unit`` (noise only, L = 64, averaging gain 17.82 dB), ``make test-identify_noise_gain`` (L = 1 to 64 at the top level)
    * - Exact peak guard turned round-to-nearest scaling into clips of up to
        16% of the limit
      - medium
@@ -93,7 +93,7 @@ First review
        neighbour
      - low
      - One guard lag each side, an edge peak fails the capture
-     - ``make test-observation_align`` (true delay at both window edges)
+     - ``make test-observation_align`` and ``make test-identify_align_sweep`` (true delay at both window edges and one lag outside)
    * - A limit write left one output pair checked against the old value
      - low
      - The limit in force is the one at the guard stage
@@ -141,38 +141,38 @@ Second reading
      - Both sets are scored over interleaved segments with pooled norms,
        the ORx noise energy measured during identification is subtracted,
        and a difference within the estimation uncertainty is a rejection
-     - fixed in the sequencer (settle counted from the flip acknowledge), directed test not built yet
+     - Still open. ``make test-identify_track_noisy`` shows a truly worse candidate committing and is a listed known failure
    * - The baseline capture after a re-identification starts while the
        actuator is still in bypass, so the live set is scored on bypass
        output
      - high
      - Baseline and verification captures start their settle count at the
        later of the signal change and the flip acknowledge
-     - fixed in the bank manager (held enable and disable), directed top-level test not built yet
+     - Fixed in the sequencer (settle counted from the later of the signal change and the flip acknowledge). ``make test-identify_reidentify_baseline``
    * - A low-drive re-identification verifies only the lower LUT nodes and
        commits a set with flat upper nodes
      - medium
      - Each committed set keeps the peak input amplitude it was verified at,
        and a replacement verified more than a programmed tolerance lower is
        rejected
-     - fixed in the slip check (stored three-lag pattern), directed test not built yet
+     - Not built. ``make test-identify_low_drive`` shows the low-drive set committing and is a listed known failure
    * - A DPD enable or disable written during a job corrupts the baseline
        and can be undone by the job's commit or rollback
      - high
      - Enable and disable are held while a job owns the chain and applied
        as the final selection when it ends
-     - fixed (theta-valid flag, TRACK refused while it is clear), directed top-level test not built yet
+     - Fixed in the bank manager (enable and disable held while a job owns the chain). ``make test-identify_enable_hold``
    * - The slip check near a fractional delay of half a sample flips with a
        small thermal shift and rejects every later capture
      - medium
      - The three-lag correlation pattern measured at alignment is stored,
        and a repetition is classified by its best match to that pattern
        unshifted or shifted by one sample
-     - not built yet
+     - Fixed in the slip check (stored three-lag pattern). ``make test-observation_unit`` (half-sample case), ``make test-identify_slip_half48`` and ``make test-identify_slip_half50``. No test applies a 0.04-sample thermal shift
    * - Tracking after an APB LUT load starts from a theta that does not
        belong to the LUT
      - medium
      - Each bank carries a theta-valid flag, set only by the LUT generator
        and cleared by an APB LUT write, and TRACK is refused while the live
        bank's flag is clear
-     - not built yet
+     - Fixed (theta-valid flag, TRACK refused while it is clear). ``make test-identify_lut_load_track``
