@@ -19,6 +19,7 @@
 `ifndef OZK_TB_SMALL
 
 `include "ozk_tb_identify_tests.svh"
+`include "ozk_tb_closed_loop.svh"
 `OZK_TB_TEST("abort", test_abort())
 `OZK_TB_TEST("average", test_average())
 `OZK_TB_TEST("bitexact", test_bitexact())
@@ -26,7 +27,14 @@
 `OZK_TB_TEST("diverge", test_diverge())
 `OZK_TB_TEST("gain", test_identify(1'b1))
 `OZK_TB_TEST("linear", test_identify(1'b0))
+
+`include "ozk_tb_test_monitor_delay.svh"
+`OZK_TB_TEST("monitor_delay", test_monitor_delay())
+
 `OZK_TB_TEST("rollback", test_rollback())
 `OZK_TB_TEST("selection", test_selection())
+
+`include "ozk_tb_test_track_drift.svh"
+`OZK_TB_TEST("track_drift", test_track_drift())
 
 `endif
