@@ -17,4 +17,5 @@ test-$(1): $(TOP_TB_MACRO) $(IDENTIFY_INPUTS)
 endef
 
 $(eval $(call track_rule,monitor_delay,700000))
+$(eval $(call track_rule,monitor_spread,700000))
 $(eval $(call track_rule,track_drift,1400000))

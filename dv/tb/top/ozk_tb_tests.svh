@@ -31,6 +31,9 @@
 `include "ozk_tb_test_monitor_delay.svh"
 `OZK_TB_TEST("monitor_delay", test_monitor_delay())
 
+`include "ozk_tb_test_monitor_spread.svh"
+`OZK_TB_TEST("monitor_spread", test_monitor_spread())
+
 `OZK_TB_TEST("rollback", test_rollback())
 `OZK_TB_TEST("selection", test_selection())
 
