@@ -18,4 +18,5 @@ endef
 
 $(eval $(call track_rule,monitor_delay,700000))
 $(eval $(call track_rule,monitor_spread,700000))
+$(eval $(call track_rule,reset_phases,3000000))
 $(eval $(call track_rule,track_drift,1400000))

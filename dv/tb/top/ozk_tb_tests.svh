@@ -34,6 +34,9 @@
 `include "ozk_tb_test_monitor_spread.svh"
 `OZK_TB_TEST("monitor_spread", test_monitor_spread())
 
+`include "ozk_tb_test_reset_phases.svh"
+`OZK_TB_TEST("reset_phases", test_reset_phases())
+
 `OZK_TB_TEST("rollback", test_rollback())
 `OZK_TB_TEST("selection", test_selection())
 
