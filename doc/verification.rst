@@ -684,6 +684,41 @@ identify_average       Two IDENTIFY jobs with N = 2,048, L = 4, K = 1, aborted i
 identify_clocks        IDENTIFY with N = 8,192, K = 8, L = 16. It must commit, and both the
                        testbench's count from the JOB_CMD access to the interrupt and
                        JOB_CLOCKS must be at most 800,000.
+monitor_delay          IDENTIFY as in identify_linear but at 60 dB ORx SNR, then MONITOR with
+                       the ORx delay and the programmed D set even (94) and odd (95). Each
+                       MONITOR must end with ERR_NONE. The live NMSE registers must agree
+                       within 0.1 dB with the model's NMSE of the same live shot, read through
+                       the capture window (the OBS bank the shot changed), with D already
+                       applied, the programmed fraction, c cut to a signed 14-bit mantissa
+                       and samples 0, 1 and the last three left out. They must also be within
+                       3 dB of the closed-loop NMSE at the PA output. The model's NMSE of the
+                       same shot with D applied a second time is printed.
+monitor_spread         IDENTIFY as in identify_linear (40 dB ORx SNR), then traffic from the
+                       8,192-sample carrier and eight MONITOR jobs at different offsets. Each
+                       must end with ERR_NONE. The spread of the live NMSE registers (largest
+                       minus smallest) is printed beside ``MARGIN``.
+reset_phases           A reference IDENTIFY (N = 2,048, L = 1, K = 2) and a reference TRACK record
+                       the phases they pass through. For each of them in turn the job is
+                       started again (a TRACK after a fresh IDENTIFY) and ``i_rst_n`` is held
+                       low for 4 clocks as soon as ``JOB_STATUS.PHASE`` shows the phase. A
+                       short phase missed by the status reads is tried up to three times.
+                       ``PREADY`` and every ``o_dac_valid`` must stay low in reset, an APB read
+                       of ``ID`` and a CFR pair must start in the first clock after it, and
+                       the pairs must then pass exactly in bypass. Every chain must then be in
+                       bypass with both banks empty and no trial, every alignment unknown,
+                       the sequencer idle, the log empty and no interrupt pending, and an
+                       IDENTIFY with ``USE_REF`` must be refused with ERR_NO_REF. A complete
+                       IDENTIFY must commit after the last reset.
+track_drift            IDENTIFY as in identify_linear but at 60 dB ORx SNR, then a PA drift of
+                       -0.2 dB and 1 degree (time constant 16,384 samples, 100,000 clocks to
+                       settle) that must degrade the closed loop by at least 6 dB. Commanded
+                       TRACK jobs with ``TRACK_MU`` = 1.0 must bring it back within 3 dB of the
+                       figure before the drift in at most 4 rounds. A second drift of the same
+                       size must then be tracked the same way by timer TRACK jobs
+                       (``AUTO_CTRL.TRACK``, ``TIMER_INTERVAL`` 40,000). Every round must end
+                       with ERR_NONE or ERR_NOT_BETTER, leave the chain idle with the expected
+                       bank live, find the best closed-loop lag at zero, and no job may start
+                       inside the 4,096-clock closed-loop window.
 =====================  ========================================================================
 
 Results
@@ -713,6 +748,15 @@ averaged OBS against the model's sum        exact           2,048 of 2,048, D = 
 rollback with MARGIN = 0xFFFF               live set kept   kept, traffic unchanged
 divergence at 1.5, 3 and 5 times 1/Jmax     none, one       none; one rerun then commit or
 (``identify_diverge``)                      halving, abort  rollback; one rerun then ERR_DIVERGED
+live NMSE register against the model,       0.1 dB          0.01 dB (D = 94), 0.00 dB (D = 95)
+MONITOR (``monitor_delay``)
+live NMSE register against the closed loop  3 dB            -55.21 and -55.13 dB against -57.03 dB.
+at 60 dB ORx SNR (``monitor_delay``)                        D applied twice: +3.17 and +3.23 dB
+MONITOR spread over 8 segments at 40 dB     measured        0.42 dB (-40.95 to -40.53 dB), MARGIN
+ORx SNR (``monitor_spread``)                                1.00 dB
+closed loop restored after drift, TRACK     within 3 dB in  commanded: -57.0, drift -30.9, rounds
+with mu = 1 (``track_drift``)               4 rounds        -41.0, -50.6, -58.3 dB. Timer: drift
+                                                            -30.8, rounds -40.2, -49.3, -56.6 dB
 ==========================================  ==============  =========================================
 
 The 20 dB SNR case with L = 64 has not been run. The model aligns the
