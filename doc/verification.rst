@@ -719,6 +719,9 @@ track_drift            IDENTIFY as in identify_linear but at 60 dB ORx SNR, then
                        with ERR_NONE or ERR_NOT_BETTER, leave the chain idle with the expected
                        bank live, find the best closed-loop lag at zero, and no job may start
                        inside the 4,096-clock closed-loop window.
+track_drift_gain2      track_drift with a PA gain of 2 (gamma = 1/Jmax scaled with it), where
+                       the loop gain is near 2 and a tracking pass that wrote e instead of
+                       gamma times e would not shrink the error.
 =====================  ========================================================================
 
 Results
@@ -754,9 +757,17 @@ live NMSE register against the closed loop  3 dB            -55.21 and -55.13 dB
 at 60 dB ORx SNR (``monitor_delay``)                        D applied twice: +3.17 and +3.23 dB
 MONITOR spread over 8 segments at 40 dB     measured        0.42 dB (-40.95 to -40.53 dB), MARGIN
 ORx SNR (``monitor_spread``)                                1.00 dB
+resets in every phase of IDENTIFY and       reset state     22 resets (IDENTIFY phases 1 to 4 and 6
+TRACK (``reset_phases``)                                    to 14, TRACK phases 4, 6 to 9 and 11 to
+                                                            14), 836 pairs exact after them, no
+                                                            reset clock with ``o_dac_valid`` or
+                                                            ``PREADY`` high, IDENTIFY committed
 closed loop restored after drift, TRACK     within 3 dB in  commanded: -57.0, drift -30.9, rounds
 with mu = 1 (``track_drift``)               4 rounds        -41.0, -50.6, -58.3 dB. Timer: drift
                                                             -30.8, rounds -40.2, -49.3, -56.6 dB
+the same with a PA gain of 2                within 3 dB in  commanded: -53.5, drift -30.8, rounds
+(``track_drift_gain2``)                     4 rounds        -42.4, -53.4 dB. Timer: drift -30.4,
+                                                            rounds -41.3, -51.4 dB
 ==========================================  ==============  =========================================
 
 The 20 dB SNR case with L = 64 has not been run. The model aligns the

@@ -57,7 +57,10 @@
     end
   endtask
 
-  task automatic test_track_drift();
+  // A PA gain of 2 puts the loop gain near 2, where a tracking pass that
+  // writes e instead of gamma times e no longer shrinks the error. The small
+  // signal gains scale with the PA gain exactly.
+  task automatic test_track_drift(input real pa_gain);
     err_e result;
     logic [31:0] status;
     real before_db;
@@ -73,6 +76,14 @@
 
     bring_up(2048, 3, 6, 1'b0, 1'b1, 60.0, 40, 1.0);
     tracing = 1'b0;
+    if (pa_gain != 1.0) begin
+      foreach (u_plant.pa[c]) u_plant.pa[c].gain = pa_gain;
+      pa_small_gain = pa_small_gain * pa_gain;
+      j_max = j_max * pa_gain;
+      reg_write(REG_ILC_INIT_GAIN, 32'(int'($floor(STEP_ONE / pa_small_gain + 0.5))));
+      write_step(chain, 1.0 / j_max);
+      info("jmax_scaled", $sformatf("%.9f", j_max));
+    end
     clear_hooks();
     start_job(JOB_IDENTIFY, chain);
     wait_job(300000, 1'b1, result);
@@ -115,9 +126,9 @@
                      timer_db, timer_rounds, before_db));
     end
 
-    finish($sformatf({"closed loop %.1f dB after IDENTIFY; drift %.1f dB %.1f deg to %.1f dB, ",
+    finish($sformatf({"PA gain %.1f, gamma %.3f: closed loop %.1f dB after IDENTIFY; drift %.1f dB %.1f deg to %.1f dB, ",
                       "commanded TRACK (mu 1) rounds%s dB; drift to %.1f dB, timer TRACK rounds%s dB; ",
                       "limit %0d rounds to within %.1f dB"},
-                     before_db, DRIFT_GAIN_DB, DRIFT_PHASE_DEG, drifted_db, command_history, second_db,
+                     pa_gain, 1.0 / j_max, before_db, DRIFT_GAIN_DB, DRIFT_PHASE_DEG, drifted_db, command_history, second_db,
                      timer_history, TRACK_ROUNDS, TRACK_RESTORE_DB), 1'b0);
   endtask

@@ -41,6 +41,7 @@
 `OZK_TB_TEST("selection", test_selection())
 
 `include "ozk_tb_test_track_drift.svh"
-`OZK_TB_TEST("track_drift", test_track_drift())
+`OZK_TB_TEST("track_drift", test_track_drift(1.0))
+`OZK_TB_TEST("track_drift_gain2", test_track_drift(2.0))
 
 `endif
