@@ -697,8 +697,8 @@ monitor_spread         IDENTIFY as in identify_linear (40 dB ORx SNR), then traf
                        8,192-sample carrier and eight MONITOR jobs at different offsets. Each
                        must end with ERR_NONE. The spread of the live NMSE registers (largest
                        minus smallest) is printed beside ``MARGIN``.
-reset_phases           A reference IDENTIFY (N = 2,048, L = 1, K = 2) and a reference TRACK record
-                       the phases they pass through. For each of them in turn the job is
+reset_phases           A reference IDENTIFY (N = 2,048, L = 1, K = 2) and a reference TRACK
+                       record the phases they pass through. For each of them in turn the job is
                        started again (a TRACK after a fresh IDENTIFY) and ``i_rst_n`` is held
                        low for 4 clocks as soon as ``JOB_STATUS.PHASE`` shows the phase. A
                        short phase missed by the status reads is tried up to three times.
