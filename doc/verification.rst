@@ -702,9 +702,10 @@ reset_phases           A reference IDENTIFY (N = 2,048, L = 1, K = 2) and a refe
                        started again (a TRACK after a fresh IDENTIFY) and ``i_rst_n`` is held
                        low for 4 clocks as soon as ``JOB_STATUS.PHASE`` shows the phase. A
                        short phase missed by the status reads is tried up to three times.
-                       ``PREADY`` and every ``o_dac_valid`` must stay low in reset, an APB read
-                       of ``ID`` and a CFR pair must start in the first clock after it, and
-                       the pairs must then pass exactly in bypass. Every chain must then be in
+                       ``PREADY`` and every ``o_dac_valid`` must stay low and every
+                       ``o_dac_pair`` zero in reset, an APB read of ``ID`` and a CFR pair
+                       must start in the first clock after it, and the pairs must then pass
+                       exactly in bypass. Every chain must then be in
                        bypass with both banks empty and no trial, every alignment unknown,
                        the sequencer idle, the log empty and no interrupt pending, and an
                        IDENTIFY with ``USE_REF`` must be refused with ERR_NO_REF. A complete

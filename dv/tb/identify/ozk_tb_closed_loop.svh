@@ -79,6 +79,6 @@
     reg_write(REG_IRQ_STATUS, 32'hF);
   endtask
 
-  function automatic real margin_db(logic [31:0] word);
+  function automatic real margin_register_db(logic [31:0] word);
     return 10.0 * $log10(real'(word[15:0]) / real'(MARGIN_ONE));
   endfunction

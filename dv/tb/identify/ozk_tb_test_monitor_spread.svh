@@ -47,5 +47,5 @@
     finish($sformatf({"spread %.2f dB over %0d MONITOR segments (%s dB) against MARGIN %.2f dB ",
                       "(0x%04h); closed loop %.1f dB at 40 dB ORx SNR"},
                      highest - lowest, SPREAD_VISITS, history.substr(1, history.len() - 1),
-                     margin_db(margin), margin[15:0], loop_db), 1'b0);
+                     margin_register_db(margin), margin[15:0], loop_db), 1'b0);
   endtask

@@ -38,6 +38,14 @@
 
     // reset, then an APB read and a CFR pair in the first clock out
     start_logs();
+
+    // join_none, so that the release is counted from the edge reset_dut returns on
+    fork
+      for (int n = 0; n < PHASE_RESET_CLOCKS; n++) begin
+        @(negedge clk);
+        if (dac_pair != '0) fail($sformatf("phase %0d: o_dac_pair not zero in reset clock %0d", phase, n));
+      end
+    join_none
     reset_dut(PHASE_RESET_CLOCKS);
     released = cycle + 1;
     u_apb.read(REG_ID, data);
