@@ -788,6 +788,45 @@ identify_abort_phases  IDENTIFY with the alignment estimate, TRACK, REF_CAPTURE 
                        the live set as in identify_blanking. Two TRACK jobs are aborted with
                        the slot strobes stopped, one in PHASE_TRIAL before its flip and one in
                        PHASE_VERIFY after it.
+monitor_delay          IDENTIFY as in identify_linear but at 60 dB ORx SNR, then MONITOR with
+                       the ORx delay and the programmed D set even (94) and odd (95). Each
+                       MONITOR must end with ERR_NONE. The live NMSE registers must agree
+                       within 0.1 dB with the model's NMSE of the same live shot, read through
+                       the capture window (the OBS bank the shot changed), with D already
+                       applied, the programmed fraction, c cut to a signed 14-bit mantissa
+                       and samples 0, 1 and the last three left out. They must also be within
+                       3 dB of the closed-loop NMSE at the PA output. The model's NMSE of the
+                       same shot with D applied a second time is printed.
+monitor_spread         IDENTIFY as in identify_linear (40 dB ORx SNR), then traffic from the
+                       8,192-sample carrier and eight MONITOR jobs at different offsets. Each
+                       must end with ERR_NONE. The spread of the live NMSE registers (largest
+                       minus smallest) is printed beside ``MARGIN``.
+reset_phases           A reference IDENTIFY (N = 2,048, L = 1, K = 2) and a reference TRACK
+                       record the phases they pass through. For each of them in turn the job is
+                       started again (a TRACK after a fresh IDENTIFY) and ``i_rst_n`` is held
+                       low for 4 clocks as soon as ``JOB_STATUS.PHASE`` shows the phase. A
+                       short phase missed by the status reads is tried up to three times.
+                       ``PREADY`` and every ``o_dac_valid`` must stay low and every
+                       ``o_dac_pair`` zero in reset, an APB read of ``ID`` and a CFR pair
+                       must start in the first clock after it, and the pairs must then pass
+                       exactly in bypass. Every chain must then be in
+                       bypass with both banks empty and no trial, every alignment unknown,
+                       the sequencer idle, the log empty and no interrupt pending, and an
+                       IDENTIFY with ``USE_REF`` must be refused with ERR_NO_REF. A complete
+                       IDENTIFY must commit after the last reset.
+track_drift            IDENTIFY as in identify_linear but at 60 dB ORx SNR, then a PA drift of
+                       -0.2 dB and 1 degree (time constant 16,384 samples, 100,000 clocks to
+                       settle) that must degrade the closed loop by at least 6 dB. Commanded
+                       TRACK jobs with ``TRACK_MU`` = 1.0 must bring it back within 3 dB of the
+                       figure before the drift in at most 4 rounds. A second drift of the same
+                       size must then be tracked the same way by timer TRACK jobs
+                       (``AUTO_CTRL.TRACK``, ``TIMER_INTERVAL`` 40,000). Every round must end
+                       with ERR_NONE or ERR_NOT_BETTER, leave the chain idle with the expected
+                       bank live, find the best closed-loop lag at zero, and no job may start
+                       inside the 4,096-clock closed-loop window.
+track_drift_gain2      track_drift with a PA gain of 2 (gamma = 1/Jmax scaled with it), where
+                       the loop gain is near 2 and a tracking pass that wrote e instead of
+                       gamma times e would not shrink the error.
 =====================  ========================================================================
 
 Results
@@ -862,6 +901,23 @@ before to 8 after a strobe                  strobes         one arm latency fits
 (``identify_swap_strobe``)
 ABORT time in 31 job phases                 256 + W + R     31 within, closest 20,042 of 20,256
 (``identify_abort_phases``)                                 clocks (TRACK trial without strobes)
+live NMSE register against the model,       0.1 dB          0.01 dB (D = 94), 0.00 dB (D = 95)
+MONITOR (``monitor_delay``)
+live NMSE register against the closed loop  3 dB            -55.21 and -55.13 dB against -57.03 dB.
+at 60 dB ORx SNR (``monitor_delay``)                        D applied twice: +3.17 and +3.23 dB
+MONITOR spread over 8 segments at 40 dB     measured        0.42 dB (-40.95 to -40.53 dB), MARGIN
+ORx SNR (``monitor_spread``)                                1.00 dB
+resets in every phase of IDENTIFY and       reset state     22 resets (IDENTIFY phases 1 to 4 and 6
+TRACK (``reset_phases``)                                    to 14, TRACK phases 4, 6 to 9 and 11 to
+                                                            14), 836 pairs exact after them, no
+                                                            reset clock with ``o_dac_valid`` or
+                                                            ``PREADY`` high, IDENTIFY committed
+closed loop restored after drift, TRACK     within 3 dB in  commanded: -57.0, drift -30.9, rounds
+with mu = 1 (``track_drift``)               4 rounds        -41.0, -50.6, -58.3 dB. Timer: drift
+                                                            -30.8, rounds -40.2, -49.3, -56.6 dB
+the same with a PA gain of 2                within 3 dB in  commanded: -53.5, drift -30.8, rounds
+(``track_drift_gain2``)                     4 rounds        -42.4, -53.4 dB. Timer: drift -30.4,
+                                                            rounds -41.3, -51.4 dB
 ==========================================  ==============  =========================================
 
 The 20 dB SNR case with L = 64 is ``identify_align_loop20``. The tests that

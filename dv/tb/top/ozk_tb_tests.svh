@@ -34,6 +34,7 @@
 
 `include "ozk_tb_align_tasks.svh"
 `include "ozk_tb_identify_tests.svh"
+`include "ozk_tb_closed_loop.svh"
 `OZK_TB_TEST("abort", test_abort())
 
 `include "ozk_tb_test_abort_phases.svh"
@@ -68,6 +69,15 @@
 
 `include "ozk_tb_test_reidentify_baseline.svh"
 `OZK_TB_TEST("reidentify_baseline", test_reidentify_baseline())
+
+`include "ozk_tb_test_monitor_delay.svh"
+`OZK_TB_TEST("monitor_delay", test_monitor_delay())
+
+`include "ozk_tb_test_monitor_spread.svh"
+`OZK_TB_TEST("monitor_spread", test_monitor_spread())
+
+`include "ozk_tb_test_reset_phases.svh"
+`OZK_TB_TEST("reset_phases", test_reset_phases())
 
 `OZK_TB_TEST("rollback", test_rollback())
 `OZK_TB_TEST("selection", test_selection())
@@ -104,5 +114,9 @@
 
 `include "ozk_tb_test_track_noisy.svh"
 `OZK_TB_TEST("track_noisy", test_track_noisy())
+
+`include "ozk_tb_test_track_drift.svh"
+`OZK_TB_TEST("track_drift", test_track_drift(1.0))
+`OZK_TB_TEST("track_drift_gain2", test_track_drift(2.0))
 
 `endif
