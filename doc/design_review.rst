@@ -29,7 +29,7 @@ First review
      - high
      - Read offset and lane swap apply in averaged mode only, live mode
        applies them at capture
-     - ``make test-observation_unit`` (live stream alignment), ``make test-identify_average`` (averaged path with D = 94 and 95)
+     - ``make test-observation_unit`` (live stream alignment), ``make test-identify_average`` (averaged path with D = 94 and 95), ``make test-monitor_delay`` (MONITOR with D = 94 and 95)
    * - A three-point parabolic fit of the fractional delay is biased (0.272
        for a true 0.30), an alignment floor of -35.7 dB
      - high
@@ -43,7 +43,7 @@ First review
        gavg = 2 and mu = 1
      - medium
      - The tracking pass writes gamma times e
-     - ``make test-ilc_unit`` (tracking pass writes gamma times e), drift test not built yet
+     - ``make test-ilc_unit`` (tracking pass writes gamma times e), ``make test-track_drift`` and ``make test-track_drift_gain2`` (drift restored with mu = 1 at 60 dB ORx SNR)
    * - Rollback waits forever for a slot strobe on a stopped carrier
      - high
      - Strobe timeout applies an armed change at the next pair, ABORT
@@ -121,7 +121,7 @@ First review
      - low
      - No hardware fix, the margin must cover the spread, which the
        testbench measures
-     - not built yet (needs the tracking tests)
+     - ``make test-monitor_spread`` (0.42 dB over 8 segments at steady load, beside the 1 dB margin). ``make test-identify_track_noisy`` shows the case at 20 dB ORx SNR with different load
 
 Second reading
 --------------
