@@ -219,13 +219,24 @@ module ozk_seq_trial
   assign o_err = err_r;
   assign o_verified = verified_r;
 
+  phase_e phase;
+  phase_e fail_phase_r;
+
   always_comb begin
     case (state_r)
-      TR_CAP, TR_CAP_RUN, TR_NMSE, TR_NMSE_RUN: o_phase = PHASE_VERIFY;
-      TR_DECIDE, TR_DECIDE_RUN, TR_COMMIT, TR_COMMIT_RUN: o_phase = PHASE_DECIDE;
-      default: o_phase = PHASE_TRIAL;
+      TR_CAP, TR_CAP_RUN, TR_NMSE, TR_NMSE_RUN: phase = PHASE_VERIFY;
+      TR_DECIDE, TR_DECIDE_RUN, TR_COMMIT, TR_COMMIT_RUN: phase = PHASE_DECIDE;
+      default: phase = PHASE_TRIAL;
     endcase
   end
+
+  // the failure is reported from idle, with the phase it happened in
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) fail_phase_r <= PHASE_TRIAL;
+    else if (fail_nxt) fail_phase_r <= phase;
+  end
+
+  assign o_phase = state_r == TR_IDLE && fail_r ? fail_phase_r : phase;
 
 `ifndef SYNTHESIS
   a_start_idle :
