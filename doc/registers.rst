@@ -457,6 +457,13 @@ Global registers
      - RO
      - 0
      - Repetitions rejected as a delay slip.
+   * - 0x009C
+     - CORR_SAT_COUNT
+     - 15:0
+     - COUNT
+     - RO
+     - 0
+     - Samples of the last correlator run with a saturated column.
    * - 0x00A0
      - LOG_STATUS
      - 4:0
@@ -543,6 +550,13 @@ never changed by a job.
 ``MARGIN`` is used by cross-multiplying the norms. A candidate is committed
 when ``CAND_ERR x LIVE_REF x M <= LIVE_ERR x CAND_REF``, with the norms of the
 verification and baseline captures.
+
+``CORR_SAT_COUNT`` shows the correlator's count of samples in which at least
+one column value saturated. It covers the last correlator run of IDENTIFY or
+TRACK, whichever chain that was, is cleared when the next run starts and stops
+at 65535. A nonzero count means that a basis column clipped, so the Gram
+matrix of that run is distorted. The Small-cell build has no correlator and
+the register reads zero.
 
 ``LOG_DATA`` returns and removes the oldest log entry. A read of an empty log
 returns zero, with ``VALID`` low, and removes nothing. The log holds 16
@@ -1051,6 +1065,7 @@ i_nmse_alarm        in     1                           sets ``IRQ_STATUS.NMSE_AL
 i_nmse              in     nmse_update_t               writes ``CH_NMSE_*`` of one chain
 i_align             in     align_update_t              writes ``CH_ALIGN_*`` of one chain
 i_reject_count      in     [4][8]                      ``CAP_REJECTS``, rejected repetitions by reason
+i_corr_sat_count    in     CORR_SAT_COUNT_W            ``CORR_SAT_COUNT``, from the correlator
 o_search_window     out    search_window_t             ``CAP_SEARCH_WINDOW``
 o_align_fixed       out    1                           ``ILC_CTRL.ALIGN_FIXED``
 i_orx_steer         in     orx_steer_t                 ORx steering by a running job

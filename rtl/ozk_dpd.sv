@@ -160,6 +160,7 @@ module ozk_dpd
   align_update_t align_update;
   align_update_t align_store;
   logic [REJECT_REASONS-1:0][REJECT_COUNT_W-1:0] reject_count;
+  logic [CORR_SAT_COUNT_W-1:0] corr_sat_count;
   search_window_t search_window;
   logic align_fixed;
   logic align_start;
@@ -212,6 +213,7 @@ module ozk_dpd
       .i_nmse           (nmse),
       .i_align          (align_store),
       .i_reject_count   (reject_count),
+      .i_corr_sat_count (corr_sat_count),
       .o_search_window  (search_window),
       .o_align_fixed    (align_fixed),
       .i_orx_steer      (orx_steer),
@@ -686,39 +688,40 @@ module ozk_dpd
     ozk_seq_fit #(
         .BRANCHES(BRANCHES)
     ) u_fit (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_gram_start  (gram_start),
-        .i_start       (fit_start),
-        .i_mode        (fit_mode),
-        .i_rhs_mem     (fit_rhs_mem),
-        .i_abort       (fit_abort),
-        .i_log2_n      (job_ilc_cfg.log2_n),
-        .i_chain       (job_chain),
-        .i_solver_cfg  (job_solver_cfg),
-        .i_branch_cfg  (job_branch_cfg),
-        .i_coeff_map   (job_coeff_map),
-        .i_bank_status (job_status_bank),
-        .o_busy        (fit_busy),
-        .o_writing     (fit_writing),
-        .o_done        (fit_done),
-        .o_fail        (fit_fail),
-        .o_err         (fit_err),
-        .o_phase       (fit_phase),
-        .o_lut_sat     (fit_lut_sat),
-        .o_cap_req     (cap_corr_req),
-        .i_cap_rsp     (cap_corr_rsp),
-        .o_lut_wr      (job_lut_wr),
-        .o_lut_chain   (job_lut_chain),
-        .o_theta_req   (job_theta_req),
-        .o_theta_we    (job_theta_we),
-        .o_theta_chain (job_theta_chain),
-        .o_theta_bank  (job_theta_bank),
-        .o_theta_coeff (job_theta_coeff),
-        .o_theta_wdata (job_theta_wdata),
-        .i_theta_gnt   (job_theta_gnt),
-        .i_theta_rvalid(job_theta_rvalid),
-        .i_theta_rdata (job_theta_rdata)
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_gram_start    (gram_start),
+        .i_start         (fit_start),
+        .i_mode          (fit_mode),
+        .i_rhs_mem       (fit_rhs_mem),
+        .i_abort         (fit_abort),
+        .i_log2_n        (job_ilc_cfg.log2_n),
+        .i_chain         (job_chain),
+        .i_solver_cfg    (job_solver_cfg),
+        .i_branch_cfg    (job_branch_cfg),
+        .i_coeff_map     (job_coeff_map),
+        .i_bank_status   (job_status_bank),
+        .o_busy          (fit_busy),
+        .o_writing       (fit_writing),
+        .o_done          (fit_done),
+        .o_fail          (fit_fail),
+        .o_err           (fit_err),
+        .o_phase         (fit_phase),
+        .o_lut_sat       (fit_lut_sat),
+        .o_corr_sat_count(corr_sat_count),
+        .o_cap_req       (cap_corr_req),
+        .i_cap_rsp       (cap_corr_rsp),
+        .o_lut_wr        (job_lut_wr),
+        .o_lut_chain     (job_lut_chain),
+        .o_theta_req     (job_theta_req),
+        .o_theta_we      (job_theta_we),
+        .o_theta_chain   (job_theta_chain),
+        .o_theta_bank    (job_theta_bank),
+        .o_theta_coeff   (job_theta_coeff),
+        .o_theta_wdata   (job_theta_wdata),
+        .i_theta_gnt     (job_theta_gnt),
+        .i_theta_rvalid  (job_theta_rvalid),
+        .i_theta_rdata   (job_theta_rdata)
     );
 
     for (genvar c = 0; c < CHAINS; c++) begin : g_sat
@@ -825,6 +828,7 @@ module ozk_dpd
 
     assign fit_writing = fit_busy;
     assign fit_phase = PHASE_FIT;
+    assign corr_sat_count = '0;
     assign job_lut_chain = job_chain;
     assign job_theta_req = 1'b0;
     assign job_theta_we = 1'b0;

@@ -511,6 +511,7 @@ package ozk_pkg;
   localparam logic [15:0] REG_AUTO_CTRL = 16'h008C;
   localparam logic [15:0] REG_NMSE_ALARM = 16'h0090;
   localparam logic [15:0] REG_CAP_REJECTS = 16'h0098;
+  localparam logic [15:0] REG_CORR_SAT_COUNT = 16'h009C;
   localparam logic [15:0] REG_LOG_STATUS = 16'h00A0;
   localparam logic [15:0] REG_LOG_DATA = 16'h00A4;
 

@@ -45,6 +45,7 @@ module ozk_regs
     input nmse_update_t i_nmse,
     input align_update_t i_align,
     input logic [REJECT_REASONS-1:0][REJECT_COUNT_W-1:0] i_reject_count,
+    input logic [CORR_SAT_COUNT_W-1:0] i_corr_sat_count,
     output search_window_t o_search_window,
     output logic o_align_fixed,
     input orx_steer_t i_orx_steer,
@@ -148,6 +149,7 @@ module ozk_regs
   logic is_job_status;
   logic is_job_clocks;
   logic is_cap_rejects;
+  logic is_corr_sat_count;
   logic is_log_status;
   logic is_log_data;
   logic rw_hit;
@@ -161,12 +163,13 @@ module ozk_regs
   assign is_job_status = in_global && word_addr == REG_JOB_STATUS;
   assign is_job_clocks = in_global && word_addr == REG_JOB_CLOCKS;
   assign is_cap_rejects = in_global && word_addr == REG_CAP_REJECTS;
+  assign is_corr_sat_count = in_global && word_addr == REG_CORR_SAT_COUNT;
   assign is_log_status = in_global && word_addr == REG_LOG_STATUS;
   assign is_log_data = in_global && word_addr == REG_LOG_DATA;
   assign global_mapped = is_id || is_build || is_irq_status || is_job_cmd || is_job_status ||
-      is_job_clocks || is_cap_rejects || is_log_status || is_log_data || rw_hit;
+      is_job_clocks || is_cap_rejects || is_corr_sat_count || is_log_status || is_log_data || rw_hit;
   assign global_read_only = is_id || is_build || is_job_status || is_job_clocks || is_cap_rejects ||
-      is_log_data;
+      is_corr_sat_count || is_log_data;
 
   // chain register sets
   logic [CHAINS-1:0] chain_mapped;
@@ -444,6 +447,7 @@ module ozk_regs
       end
       if (is_job_clocks) reg_rdata = i_job_status.clocks;
       if (is_cap_rejects) reg_rdata = 32'(i_reject_count);
+      if (is_corr_sat_count) reg_rdata = 32'(i_corr_sat_count);
       if (is_log_status) begin
         reg_rdata = 32'(log_count);
         reg_rdata[LOG_STATUS_OVERFLOW] = log_overflow;

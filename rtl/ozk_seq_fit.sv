@@ -27,6 +27,7 @@ module ozk_seq_fit
     output err_e o_err,
     output phase_e o_phase,
     output logic o_lut_sat,
+    output logic [CORR_SAT_COUNT_W-1:0] o_corr_sat_count,
 
     output cap_req_t o_cap_req,
     input  cap_rsp_t i_cap_rsp,
@@ -240,9 +241,8 @@ module ozk_seq_fit
   logic [GRAM_ADDR_W-1:0] corr_gram_addr;
   cfp32_t corr_gram_wdata;
   /* verilator lint_off UNUSEDSIGNAL */
-  // pass index and saturation count are status only
+  // the pass index is status only
   logic [CORR_PASS_W-1:0] corr_pass_index;
-  logic [CORR_SAT_COUNT_W-1:0] corr_sat_count;
   /* verilator lint_on UNUSEDSIGNAL */
   cap_mem_e corr_rhs_mem;
   col_shift_t [COEFFS-1:0] col_shift;
@@ -263,7 +263,7 @@ module ozk_seq_fit
       .o_busy      (corr_busy),
       .o_done      (corr_done),
       .o_pass_index(corr_pass_index),
-      .o_sat_count (corr_sat_count),
+      .o_sat_count (o_corr_sat_count),
       .o_col_shift (col_shift),
       .o_cap_req   (o_cap_req),
       .i_cap_rsp   (i_cap_rsp),

@@ -90,6 +90,8 @@ reg(G,0x098,"CAP_REJECTS","Repetitions rejected in the running or last capture, 
  (15,8,"GAP","RO","0","Repetitions with a gap in ORx valid."),
  (23,16,"BLANKING","RO","0","Repetitions with a 256-sample block below CAP_BLANK_THRESHOLD."),
  (31,24,"SLIP","RO","0","Repetitions rejected as a delay slip.")])
+reg(G,0x09C,"CORR_SAT_COUNT","Samples of the last correlator run with at least one saturated column. Cleared when a run starts.",[
+ (15,0,"COUNT","RO","0","Saturating count, stops at 65535. Reads zero in the Small-cell build.")])
 reg(G,0x0A0,"LOG_STATUS","Error log status.",[
  (4,0,"COUNT","RO","0","Entries held, 0 to 16."),
  (8,8,"OVERFLOW","W1C","0","An entry was dropped because the log was full.")])

@@ -49,6 +49,7 @@
 #define OZK_REG_AUTO_CTRL                        0x008Cu
 #define OZK_REG_NMSE_ALARM                       0x0090u
 #define OZK_REG_CAP_REJECTS                      0x0098u
+#define OZK_REG_CORR_SAT_COUNT                   0x009Cu
 #define OZK_REG_LOG_STATUS                       0x00A0u
 #define OZK_REG_LOG_DATA                         0x00A4u
 
@@ -183,6 +184,10 @@
 #define OZK_CAP_REJECTS_BLANKING_MASK            0x00FF0000u
 #define OZK_CAP_REJECTS_SLIP_SHIFT               24u
 #define OZK_CAP_REJECTS_SLIP_MASK                0xFF000000u
+
+/* CORR_SAT_COUNT */
+#define OZK_CORR_SAT_COUNT_COUNT_SHIFT           0u
+#define OZK_CORR_SAT_COUNT_COUNT_MASK            0x0000FFFFu
 
 /* LOG_STATUS */
 #define OZK_LOG_STATUS_COUNT_SHIFT               0u

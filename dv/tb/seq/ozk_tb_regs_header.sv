@@ -65,6 +65,7 @@ module ozk_tb_regs_header
     expect_value("OZK_REG_AUTO_CTRL", REG_AUTO_CTRL);
     expect_value("OZK_REG_NMSE_ALARM", REG_NMSE_ALARM);
     expect_value("OZK_REG_CAP_REJECTS", REG_CAP_REJECTS);
+    expect_value("OZK_REG_CORR_SAT_COUNT", REG_CORR_SAT_COUNT);
     expect_value("OZK_REG_LOG_STATUS", REG_LOG_STATUS);
     expect_value("OZK_REG_LOG_DATA", REG_LOG_DATA);
 
@@ -113,6 +114,10 @@ module ozk_tb_regs_header
     expect_value("OZK_IRQ_STATUS_JOB_ERROR_SHIFT", IRQ_JOB_ERROR);
     expect_value("OZK_IRQ_STATUS_NMSE_ALARM_SHIFT", IRQ_NMSE_ALARM);
     expect_value("OZK_IRQ_STATUS_LOG_OVERFLOW_SHIFT", IRQ_LOG_OVERFLOW);
+
+    // correlator saturation count field
+    expect_value("OZK_CORR_SAT_COUNT_COUNT_SHIFT", 0);
+    expect_value("OZK_CORR_SAT_COUNT_COUNT_MASK", (longint'(1) << CORR_SAT_COUNT_W) - 1);
 
     // codes
     `CHECK_ENUM(job_e, "JOB_NONE")

@@ -51,6 +51,7 @@ function automatic void build_register_table();
   add_register("JOB_STATUS", REG_JOB_STATUS, ACCESS_RO, 32'h0F1F_F371, 0);
   add_register("JOB_CLOCKS", REG_JOB_CLOCKS, ACCESS_RO, 32'hFFFF_FFFF, 0);
   add_register("CAP_REJECTS", REG_CAP_REJECTS, ACCESS_RO, 32'hFFFF_FFFF, 0);
+  add_register("CORR_SAT_COUNT", REG_CORR_SAT_COUNT, ACCESS_RO, 32'h0000_FFFF, 0);
   add_register("ILC_CTRL", REG_ILC_CTRL, ACCESS_RW, 32'h0000_F77F, 32'h0000_D408, 32'h0000_B215,
                32'h0000_C52A);
   add_register("ILC_STEP", REG_ILC_STEP, ACCESS_RW, 32'h0000_FFFF, 32'h0000_2000, 32'h0000_A55A,
