@@ -310,6 +310,8 @@ port-to-port wire.
   peaks below about 0.7 of full scale in range without saturating.
 * ``CH_LUT_SAT_COUNT`` receives one count per saturated LUT entry of a build.
   In the Small-cell build a node counts once, after the bin fitter is done.
+* ``ozk_seq_fit`` passes the correlator's saturation count of its last run
+  to ``CORR_SAT_COUNT`` unchanged. The Small-cell build ties it to zero.
 * In the Small-cell build the bin fitter reads the live LUT through the
   actuator LUT read port of the job's chain. The register block has priority,
   and the fitter's read is granted on every clock the register block leaves
