@@ -4,6 +4,7 @@
   task automatic test_column_scale(input real backoff_db);
     err_e result;
     logic [31:0] status;
+    logic [31:0] word;
     real peak;
     real magnitude;
     real scale;
@@ -52,8 +53,8 @@
     if (bank_state_e'(status[5:4]) != BANK_COMMITTED) fail("bank 0 is not committed");
     read_nmse("");
 
-    // no register shows the correlator's saturation count, the scoring fails on it
-    info("corr_sat_count", "none");
+    reg_read(REG_CORR_SAT_COUNT, word);
+    info("corr_sat_count", $sformatf("%0d", word[15:0]));
 
     tracing = 1'b1;
     run_traffic(2 * samples, "traffic");

@@ -176,8 +176,8 @@ def score_auto_step(run):
 
 def score_column(run):
     text = score_loop(run)
-    run.check(run.value("corr_sat_count") != "none",
-              "no register shows the correlator's saturation count, so it cannot be checked")
+    saturated = run.value("corr_sat_count", int)
+    run.check(saturated == 0, f"CORR_SAT_COUNT reads {saturated}, the correlator clipped a column")
     return f"peak {run.value('backoff_db', float):.0f} dB below full scale: {text}"
 
 
