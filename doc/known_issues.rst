@@ -15,40 +15,24 @@ Features not yet built
 
    * - Item
      - Reason and state
-   * - Small-cell identification and tracking
-     - ``ozk_bin_fit`` is built and passes its own test (``make
-       test-bin_fit_unit``) but is not wired into ``ozk_dpd``. The Small-cell
-       IDENTIFY and TRACK are refused with ``ERR_REFUSED_WRITE`` in phase FIT.
-   * - Bin-fit tracking step
-     - The per-node update divides by the AM/AM slope. "Memoryless Polynomial
-       Adaptive Predistortion", section 3, multiplies the gradient by the slope
-       of the amplifier characteristic. The update must be changed to the
-       paper's form before the Small-cell tracking is used.
-   * - ILC abort at the top level
-     - ``ozk_ilc`` has an abort input, but the top ties it low. An ABORT
-       therefore waits for the running pass to end, which is bounded by the
-       pass length and the engine's 256-clock stream watchdog.
    * - Live verification on a noisy observation receiver
      - TRACK scores the live set and the candidate on two single live
        captures. At 20 dB observation SNR and with different load on the two
        segments the margin cannot separate them (second design-review table).
        Pooled interleaved segments with the noise energy subtracted are not
-       built.
+       built. ``identify_track_noisy`` shows the fault.
    * - Peak amplitude of a verified set
      - A set verified at low drive can replace one verified at full drive
        (second design-review table). Storing the verified peak and refusing a
-       lower one is not built.
-   * - Correlator column scaling
-     - The column shift is fixed at 2^p, with no register. Columns saturate
-       for signals with peaks above about 0.7 of full scale, which the
-       correlator counts.
-   * - Top-level tests of the corner cases, tracking and the 20 dB SNR target
-     - The estimators and checks pass their unit tests (``make
-       test-observation_unit test-observation_align``) and IDENTIFY runs the
-       estimate at the top level, but the identification tests program the
-       alignment from the plant. The corner cases of the requirements, the
-       20 dB observation SNR case with L = 64, tracking through PA drift and
-       the second design-review cases have no top-level test yet.
+       lower one is not built. ``identify_low_drive`` shows the fault.
+   * - Full Macro synthesis and layout
+     - Each unit has been synthesized alone (see the sign-off document), and
+       every unit meets 307.2 MHz after synthesis at the slow corner. The
+       full Macro build has not been synthesized as one design, no unit has
+       been placed, and ``make pnr`` has not been run.
+   * - Small-cell register fields and slope table access
+     - The slope table of the bin fitter is not mapped to registers, and
+       Small-cell tracking has no amplitude threshold register of its own.
 
 Failing tests
 -------------
@@ -59,11 +43,52 @@ Failing tests
 
    * - Test
      - Reason and state
-   * - ``identify_abort``
-     - ABORT in every phase and the busy refusal pass, but in the ownership
-       sequence an APB LUT write answers PSLVERR where the test expects it
-       to be accepted, and a loaded LUT node changes after a timer job and a
-       commanded TRACK. Not yet analysed.
+   * - ``identify_align_sweep``
+     - The estimated delay is off by up to 0.0061 samples at N = 2,048
+       (limit 0.005), 2 of 20 fractions over the limit. The fractional
+       refinement now correlates the whole capture, which brought the worst
+       error down from 0.0193 samples and made ``identify_clocks`` pass
+       (0.0041 samples at N = 8,192). The remaining spread looks random
+       across fractions and its cause has not been found.
+   * - ``observation_budget``
+     - Delay search, refinement and gain estimate take 25,655 clocks at
+       N = 8,192 with 256 lags, against the 15,000 of the architecture's
+       identification budget, because the three refinement passes read the
+       whole capture to meet the accuracy above. The whole identification
+       stays within the specification's 800,000 clocks (740,112 in
+       ``identify_clocks``).
+   * - ``identify_align_loop40``
+     - The closed loop with the alignment estimated reaches -35.8 dB against
+       the -40 dB target. The estimated loop delay includes the PA's own
+       group delay (0.086 samples, less the estimate's error), so the loop
+       learns a target 0.056 samples late. With that lag removed the PA output
+       is at -54.8 dB. The test scores at the plant's delay without the PA's
+       group delay, and whether the specification's "true delay" should
+       include it is not settled.
+   * - ``identify_auto_step``
+     - ``CH_ALIGN_STEP`` reads 0.99915 against the model's 2/(Jmin + Jmax) of
+       0.99823 from the same capture, outside the 0.00037 quantization
+       tolerance. The second job (1.00403 against 1.00384) is inside.
+   * - ``identify_peak_full``
+     - ``CORR_SAT_COUNT`` reads zero with the peak at full scale, but with
+       the PA saturation raised to 2.0 the closed loop reaches -31.7 dB (ACLR
+       -51.9 dB, -45.7 dB once the PA output's 0.091-sample lag is removed)
+       against -40 dB.
+   * - ``identify_peak_backoff``
+     - With the peak 20 dB below full scale IDENTIFY ends with ``ERR_NORM``
+       in PHASE_SOLVE at the reset value of ``SOLVER_NORM_LIMIT``, so
+       nothing commits. The column exponents raise the high-order
+       coefficients at low drive, and the reset value of the norm limit does
+       not allow for that.
+   * - ``identify_low_drive``
+     - A re-identification at a peak of 0.3 of full scale commits over the set
+       verified at full drive. The full-drive NMSE goes from -55.3 dB to
+       -41.4 dB. The fix is not built (see above).
+   * - ``identify_track_noisy``
+     - At 20 dB ORx SNR, with the TRACK live segment 3 dB below the load of
+       the verification segment, a candidate scored -20.71 dB against a live
+       -17.66 dB commits with a 1 dB margin. Its true NMSE is -30.23 dB
+       against the live set's -33.82 dB. The fix is not built (see above).
 
 Checks that fail or do not run
 ------------------------------
@@ -82,29 +107,16 @@ Checks that fail or do not run
    * - Peak-limit property through yosys
      - Yosys ``read_slang`` drops the RTL's own concurrent assertions that use
        ``|->``, so the proofs check only the properties in the formal wrappers.
-   * - ``make synth`` at full size
-     - One ``ozk_actuator`` with 12 branches synthesizes to 972,538 cells
-       (hierarchical, area mapping) with a worst setup slack of +1,627.5 ps at
-       the slow corner. The run takes over an hour. The full Macro build has
-       not been synthesized, and ``make pnr`` has not been run.
    * - Size of the flip-flop LUTs and the correlator
-     - Nearly all of the actuator's cells are the flip-flop LUTs the
-       architecture calls for. A generic Yosys synthesis of one correlator
-       lane gave about 9,200 gates, about half a million for the 64 lanes.
-       Layout of the full design is not expected to be feasible in the
-       reference flow without reduced sizes.
-
-   * - Surviving mutants of the observation unit, registers and sequencer
-     - Their rows (M21 to M29) are drawn and were run once. M23 (slip
-       threshold normalization one bit off), M27 (chain DISCARD bit taken
-       without its byte strobe), M28 (sequencer decision start held high) and
-       M29 (H^H u* read from the wrong PLAY buffer) survive their unit tests,
-       so these three units' shares have not joined CI. Each needs a test
-       that catches it.
-   * - CI run time
-     - ``.ci/run`` took about 19 minutes for ``make test`` alone in a fresh
-       clone on 8 cores, against the ten-minute aim, because the two
-       top-level testbenches each take several minutes to build.
+     - In one actuator, LUT storage and its read multiplexers are 47 % of the
+       cells and the complex multipliers 37 %. A correlator of 64 lanes is
+       about half a million gates. Layout of the full design is not expected
+       to be feasible in the reference flow without reduced sizes.
+   * - Sequencer testbench cycle limit
+     - The watchdog of ``test-seq_unit`` was raised from 400,000 to 2,000,000
+       clocks when the ABORT sweep over every phase of IDENTIFY and TRACK was
+       added to the same run. The sweep adds about 1.3 million clocks. The
+       checks that ran before are unchanged.
 
 Weaknesses
 ----------
@@ -116,25 +128,89 @@ Weaknesses
    * - Item
      - Detail
    * - Pipeline stage rule
-     - Several single stages hold one add wider than 32 bits (the exact
-       actuator sums, 48-bit accumulators in the correlator and observation
-       unit, 45-bit bin-fit sums), and the slip decision still has 32x16
-       multiplies and leading-one shifts in one stage. Only the actuator has
-       been timed.
+     - Left in the actuator: stage 10 (chained 5-bit index adds around a 32:1
+       multiplexer), stage 24 (multiply followed by a shifter) and stage 25
+       (multiply followed by a 2:1 multiplexer). Left in the observation
+       unit: single 33-bit to 35-bit adds without a multiplexer, the Farrow
+       rounding and saturation stage and its 17x15 products. ``ozk_fp_mul``
+       holds one 24x12 multiply per stage. The bin fitter's slope division
+       ends in a 28-bit increment and compare in one stage.
    * - Condition estimate
-     - On the solver's test matrices the pivot-ratio estimate runs 6 to 55
+     - On the solver's test matrices the pivot-ratio estimate runs 5 to 55
        times below the true condition number, not the two to three orders of
-       magnitude the plan expected. The limit register's reset value may be
-       too high for narrowband signals.
-   * - Residual fractional-delay error
-     - The refined delay estimate is within 0.0013 samples at worst, inside
-       the 0.005-sample test limit but above the 0.001-sample bias the plan
-       aims at, because the Farrow taps are rounded to Q2.13.
+       magnitude the plan expected. With the column exponents taken from the
+       signal, good fits at full drive already reach estimates of 9.2e4 to
+       1.4e5, so a limit low enough to refuse the narrowband case (about 1e5)
+       would also refuse good fits. The reset value of
+       ``SOLVER_COND_LIMIT`` needs a new choice.
+   * - Column exponents from one peak
+     - The exponents follow the largest sample of the reference. One outlier
+       sets them for the whole capture, and in ``identify_clocks`` a corner
+       sample at 1.41 of full scale gives a 1.2e-3 diagonal error on a
+       fourth-order column.
+   * - Candidate NMSE register against the model
+     - ``identify_linear`` and ``identify_gain`` pass, but the candidate NMSE
+       register is still 0.06 dB (0.05 dB) from the model's NMSE of the same
+       capture, with the cause not found.
+   * - Farrow weights not compared bit for bit
+     - No test compares the Farrow weights, or the conditioned stream, bit for
+       bit with the rule in the observation document. The observation unit
+       test scores the stream by NMSE.
    * - Slip check coverage
-     - Live captures are not slip-checked, the last 32 samples of a
-       repetition are checked only through the next repetition, and the
-       half-sample pattern case has no directed test.
-   * - Delay search time
-     - The search reads one word at a time, about 36,000 clocks for a
-       256-lag window. The identification budget assumes 15,000 clocks for
-       the search, refinement and gain estimate.
+     - Live captures are not slip-checked, and the last 32 samples of a
+       repetition are checked only through the next repetition. The
+       half-sample directed tests inject a real one-sample slip but no
+       0.04-sample thermal shift.
+   * - ABORT waits for a started computation
+     - An ABORT waits for a running delay estimate, solve or LUT build, so its
+       bound reaches 35,000 clocks in the fit phases. With
+       ``STROBE_TIMEOUT`` at 0 and no slot strobes, an ABORT of a TRACK whose
+       trial was armed waits without bound. The constants of the ALIGN row
+       of the bound were measured only at N = 1,024 with 16 lags, and
+       ``identify_abort_phases`` still checks the ALIGN row with its former
+       N/2 term, which is stricter than the specification now states.
+   * - Small-cell tracking details
+     - If an IDENTIFY ends while the bin fitter writes the slope table, the
+       table becomes invalid and TRACK fails with ``ERR_NO_ALIGNMENT`` until
+       the next IDENTIFY. The slope table is not mapped to registers.
+       Tracking shares ``ILC_AMP_THRESHOLD`` with the ILC. A set loaded over
+       APB and committed by VERIFY cannot be tracked, because its theta-valid
+       flag is clear. One Small-cell IDENTIFY showed PHASE_LUT in
+       ``JOB_STATUS``, although the sequencer document says the bin fitter
+       reports PHASE_FIT for its whole run.
+   * - Small-cell TRACK scoring
+     - ``small_track`` reconstructs the live x as the rotation of the traffic
+       period that best matches the error, because the verification capture
+       overwrites REF. The check holds while the error follows x, and would
+       fail on a TRACK of a well-linearized chain.
+   * - Mutant line kept verbatim
+     - ``ozk_obs_slip.sv`` assigns ``limit_msb`` and ``center_msb`` from their
+       registers only so that the line of mutant M23 keeps its text.
+   * - Tracking tests at high ORx SNR only
+     - ``track_drift`` and ``track_drift_gain2`` run at 60 dB ORx SNR, and
+       ``monitor_spread`` measures the spread at steady load only. Tracking at
+       40 dB ORx SNR has not been run, and no mutant has shown that the drift
+       tests catch a tracking pass that writes e instead of gamma times e.
+   * - Format of the complex normalization
+     - The observation document says c is cut to a 14-bit mantissa and a
+       shift, but not its sign convention or rounding. ``monitor_delay``
+       assumes a signed mantissa, one shift for both parts and an arithmetic
+       shift right, and agrees with the register to 0.01 dB.
+   * - Slip check on a tone
+     - On a narrowband signal the three lags of the slip check correlate
+       almost equally, and ``identify_narrowband`` switches the check off
+       (``CAP_SLIP_COHERENCE`` = 0xFFFF). The check on such a signal is
+       untested.
+   * - Arm latency of a DPD enable
+     - The latency from a ``CH_CTRL.DPD_EN`` write to the arm is not
+       specified, so ``identify_swap_strobe`` shows one consistent latency
+       rather than the exact clock on which an arm meets a strobe.
+   * - Port-to-port paths of the units
+     - The bank manager, sequencer, register block and capture memory each
+       have a path from an input to an output without a register. Each unit
+       meets timing alone, but no path across unit boundaries has been timed.
+   * - Correlator timed in parts
+     - The correlator is timed with its tile as a black box, and the tile on
+       its own. The tile's read port into the two FP32 converters (98
+       endpoints) is not timed, and the whole correlator has not been
+       synthesized as one design.
