@@ -79,25 +79,30 @@ OpenROAD flow scripts in `$FLOW_HOME`.
 ## Measured results
 
 Every figure below names the make target that measured it. Figures were
-measured on the Macro build unless the target says otherwise.
+measured on the Macro build unless the target says otherwise. The alignment
+is estimated by the block itself wherever the target name contains `align`,
+`clocks` or `peak`, and programmed from the plant in the other
+identification tests.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| actuator NMSE against a double-precision model of the same LUTs | -60 dB or better | -64.2 dB (unit), -61.3 dB (top level after identification) | `test-actuator_nmse`, `test-identify_bitexact` |
-| forward latency | at most 32 clocks | 28 clocks in every chain and mode | `test-actuator_bitexact`, `test-top_bypass` |
-| closed-loop NMSE at 40 dB ORx SNR (K = 6, L = 8) | -40 dB or better | -56.0 dB linear law, -56.3 dB gain law | `test-identify_linear`, `test-identify_gain` |
-| closed-loop NMSE at 20 dB ORx SNR, L = 64 | at most 3 dB worse | not measured | none yet |
-| identification of one chain, N = 8,192, K = 8, L = 16 | at most 800,000 clocks | 718,548 clocks | `test-identify_clocks` |
-| averaging gain on noise only, L = 64 | 18.06 dB within 0.5 dB | 17.82 dB (unit level) | `test-observation_unit` |
-| fractional delay estimate over [0, 1) | within 0.005 samples | 0.0013 samples worst (unit level) | `test-observation_align` |
+| actuator NMSE against a double-precision model of the same LUTs | -60 dB or better | -64.2 dB (unit), -61.3 dB (top level after identification), -78.9 dB (Small-cell) | `test-actuator_nmse`, `test-identify_bitexact`, `test-small_identify` |
+| forward latency | at most 32 clocks | 28 clocks in every chain and mode of both builds | `test-actuator_bitexact`, `test-top_bypass`, `test-small_swaps` |
+| closed-loop NMSE at 40 dB ORx SNR (K = 6, L = 8), alignment programmed | -40 dB or better | -56.8 dB linear law, -57.3 dB gain law, -67.9 dB Small-cell | `test-identify_linear`, `test-identify_gain`, `test-small_identify` |
+| closed-loop NMSE at 40 dB ORx SNR, alignment estimated | -40 dB or better | -35.8 dB, missed (known issue) | `test-identify_align_loop40` |
+| closed-loop NMSE at 20 dB ORx SNR, L = 64, alignment estimated | at most 3 dB worse than at 40 dB | -35.7 dB, 0.1 dB better than the 40 dB run | `test-identify_align_loop20` |
+| identification of one chain, N = 8,192, K = 8, L = 16, alignment estimated | at most 800,000 clocks | 740,112 clocks | `test-identify_clocks` |
+| averaging gain on noise only, L = 1 to 64 | 10 log10(L) within 0.5 dB | worst deviation 0.06 dB, 18.11 dB at L = 64 | `test-identify_noise_gain` |
+| fractional delay estimate over [0, 1) | within 0.005 samples | 0.0013 samples (unit level), 0.0061 samples at the top level, missed (known issue) | `test-observation_align`, `test-identify_align_sweep` |
+| tracking through PA drift, mu = 1 | restored | within 3 dB of the figure before the drift in 3 rounds | `test-track_drift`, `test-track_drift_gain2` |
 | solver and LUT generator | at most 35,000 clocks | 16,043 clocks worst | `test-solver_unit` |
-| one actuator at 307.2 MHz, ASAP7 slow corner | no negative slack | +1,627.5 ps, 972,538 cells after synthesis | `synth` |
+| one actuator at 307.2 MHz, ASAP7 slow corner | no negative slack | +1,628.9 ps, 892,630 cells after synthesis | `synth` |
+| every other unit at 307.2 MHz, ASAP7 slow corner | no negative slack | +1,007.0 ps worst after synthesis | `synth SYNTH_DESIGN=<unit>` |
 
-Synthesis of one actuator takes over an hour, so `make synth` is run by hand
-and not in CI. The full Macro build has not been synthesized and no layout
-has been run. The Small-cell build lints, elaborates and passes its actuator
-and sequencer tests, but its bin fitter is not yet wired in, so it cannot
-identify. Known issues are listed in doc/known_issues.rst.
+Synthesis runs outside CI (`make synth`, `make synth-units`), and unit
+timing is listed in doc/signoff.rst. The full Macro build has not been
+synthesized as one design and no layout has been run. Both builds identify
+and track at the top level. Known issues are listed in doc/known_issues.rst.
 
 ## Packages
 
