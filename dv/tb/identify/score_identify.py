@@ -53,6 +53,13 @@ class Run:
             self.failures.append(message)
         return condition
 
+    def verdict(self, name, figures):
+        self.check(self.value("tb_errors", int) == 0, "testbench errors")
+        for failure in self.failures:
+            print(f"error: {failure}")
+        print(f"{'FAIL' if self.failures else 'PASS'} {name}: {figures}")
+        return 1 if self.failures else 0
+
     def path(self, name):
         return os.path.join(self.folder, name)
 
@@ -530,12 +537,7 @@ def main():
     except (OSError, KeyError, ValueError, IndexError, StopIteration) as error:
         print(f"FAIL {name}: scoring could not run: {error}")
         return 1
-    run.check(run.value("tb_errors", int) == 0, "testbench errors")
-    for failure in run.failures:
-        print(f"error: {failure}")
-    verdict = "PASS" if not run.failures else "FAIL"
-    print(f"{verdict} {name}: {figures}")
-    return 0 if not run.failures else 1
+    return run.verdict(name, figures)
 
 
 if __name__ == "__main__":

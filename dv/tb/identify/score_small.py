@@ -360,12 +360,7 @@ def main():
     except (OSError, KeyError, ValueError, IndexError, StopIteration) as error:
         print(f"FAIL {test}: scoring could not run: {error}")
         return 1
-    run.check(run.value("tb_errors", int) == 0, "testbench errors")
-    for failure in run.failures:
-        print(f"error: {failure}")
-    verdict = "PASS" if not run.failures else "FAIL"
-    print(f"{verdict} {test}: {figures}")
-    return 0 if not run.failures else 1
+    return run.verdict(test, figures)
 
 
 if __name__ == "__main__":
