@@ -1,8 +1,9 @@
 # the top-level tests that also run on the Small-cell build
 
-TESTS += top_small_bypass top_small_peak_limit top_small_regs
+TESTS += top_small_bypass top_small_peak_limit top_small_regs top_small_reset top_small_reset_random
 
-.PHONY: test-top_small_bypass test-top_small_peak_limit test-top_small_regs
+.PHONY: test-top_small_bypass test-top_small_peak_limit test-top_small_regs test-top_small_reset \
+  test-top_small_reset_random
 test-top_small_bypass: $(TOP_TB_SMALL) $(TOP_TB_DIR)/nr_100.hex $(TOP_TB_DIR)/nr_2x100.hex
 	$(call top_tb_run,top_small_bypass,$(TOP_TB_SMALL),+TEST=bypass +NAME=top_small_bypass $(TOP_TB_RUN_FLAGS) \
 	  +NR_A=$(abspath $(TOP_TB_DIR)/nr_100.hex) +NR_B=$(abspath $(TOP_TB_DIR)/nr_2x100.hex) +MAX_CYCLES=20000)
@@ -14,3 +15,11 @@ test-top_small_peak_limit: $(TOP_TB_SMALL)
 test-top_small_regs: $(TOP_TB_SMALL)
 	$(call top_tb_run,top_small_regs,$(TOP_TB_SMALL),+TEST=regs +NAME=top_small_regs $(TOP_TB_RUN_FLAGS) \
 	  +MAX_CYCLES=20000)
+
+test-top_small_reset: $(TOP_TB_SMALL)
+	$(call top_tb_run,top_small_reset,$(TOP_TB_SMALL),+TEST=reset +NAME=top_small_reset $(TOP_TB_RUN_FLAGS) \
+	  +MAX_CYCLES=20000)
+
+test-top_small_reset_random: $(TOP_TB_SMALL)
+	$(call top_tb_run,top_small_reset_random,$(TOP_TB_SMALL),+TEST=reset +NAME=top_small_reset_random \
+	  $(TOP_TB_RANDOM_FLAGS) +MAX_CYCLES=20000)
