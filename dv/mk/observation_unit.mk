@@ -29,7 +29,7 @@ TESTS += observation_budget
 .PHONY: test-observation_budget
 test-observation_budget: $(OBS_UNIT_BUILD)/obj/Vtb
 	$(PYTHON) dv/tb/observation/run_observation.py --sim $< --workdir $(OBS_UNIT_BUILD)/budget \
-	  --only search_budget
+	  --only search_budget --name observation_budget
 
 # one-port RAM wrapper on its macro tiling, with behavioral stand-ins for the macros
 TESTS += observation_ram

@@ -1371,8 +1371,10 @@ def main():
     parser.add_argument("--workdir", required=True)
     parser.add_argument("--only", nargs="*")
     parser.add_argument("--skip", nargs="*", default=[])
+    parser.add_argument("--name")
     parser.add_argument("--suite", choices=("unit", "align"), default="unit")
     args = parser.parse_args()
+    run_name = args.name or f"observation_{args.suite}"
     sim = str(pathlib.Path(args.sim).resolve())
     root = pathlib.Path(args.workdir).resolve()
     failures = 0
@@ -1398,9 +1400,9 @@ def main():
         print(line)
     figures = ", ".join(f"{key} {value}" for key, value in FIGURES.items())
     if failures:
-        print(f"FAIL observation_{args.suite}: {failures} of {len(lines)} failed; {figures}")
+        print(f"FAIL {run_name}: {failures} of {len(lines)} failed; {figures}")
         sys.exit(1)
-    print(f"PASS observation_{args.suite}: {len(lines)} checks; {figures}")
+    print(f"PASS {run_name}: {len(lines)} checks; {figures}")
 
 
 if __name__ == "__main__":
