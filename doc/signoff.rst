@@ -412,86 +412,100 @@ The following units deviate from the shared settings.
 
 The figures below are post-synthesis at the slow corner, before placement,
 with ideal clocks and without wire parasitics, and include the port delays. Each was
-measured with ``make synth SYNTH_DESIGN=<unit>``. The rows marked as re-timed were measured
-on the RTL as it stands now. The other rows were measured before the latest changes to
-their unit, as the last column of the table says.
+measured with ``make synth SYNTH_DESIGN=<unit>``. The last column says whether a row was
+measured on the RTL as it stands now or before the latest changes to its unit, which have
+not been timed yet.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 18 12 14 40
+   :widths: 14 16 10 12 34 14
 
    * - ``SYNTH_DESIGN``
      - Top
      - Cells
      - Worst setup slack
      - Worst path
+     - RTL timed
    * - ``observation``
      - ``ozk_observation``
      - 458,046
      - +1,007.0 ps
      - the reject count of ``u_capture`` to ``o_cap_reason`` through a
        compare
+     - before the latest changes
    * - ``capture_mem``
      - ``ozk_capture_mem``
-     - 46,767
-     - +1,552.6 ps
+     - 37,409
+     - +1,621.1 ps
      - ``i_req`` to ``o_rsp``, without a register
+     - present
    * - ``ilc``
      - ``ozk_ilc``
      - 144,163
      - +1,488.1 ps
      - ``seed_r`` to ``product_r`` in the reciprocal of a gain lane
+     - present
    * - ``corr_lane``
      - ``ozk_corr_lane``
-     - 9,832
-     - +1,247.1 ps
-     - ``i_b_i`` to the product register ``ii_r``
+     - 9,585
+     - +1,254.1 ps
+     - ``i_b_q`` to the product register ``iq_r``
+     - present
    * - ``corr_tile``
      - ``ozk_corr_tile``
      - 626,680
      - +1,668.7 ps
      - the operand bus ``col_bus_q_r`` to the product register ``iq_r`` of a
        lane
+     - before the latest changes
    * - ``corr_tile_shell``
      - ``ozk_corr_tile``
      - 20,525
      - +2,277.4 ps
      - ``i_read_col`` to the read-back register ``pick_re_r``
+     - before the latest changes
    * - ``correlator``
      - ``ozk_correlator``
      - 396,398
      - +1,512.1 ps
      - ``coeff_power_r`` to ``product_i_r`` in the basis generator
+     - before the latest changes
    * - ``solver``
      - ``ozk_solver``
-     - 59,683
-     - +1,729.0 ps
-     - ``slot_r`` to the first multiplier stage of ``u_cmac``
+     - 60,567
+     - +1,640.1 ps
+     - ``u_rsqrt.start_r`` to the first multiplier stage of ``u_rsqrt.u_mul``
+     - present
    * - ``lut_gen``
      - ``ozk_lut_gen``
      - 26,523
      - +1,889.8 ps
      - within the FP32 multiplier ``u_mul_im``
+     - present
    * - ``bank_mgr``
      - ``ozk_bank_mgr``
      - 2,257
      - +1,468.2 ps
      - ``i_job_chain`` to ``o_lut_wr``, without a register
+     - present
    * - ``seq``
      - ``ozk_seq``
-     - 11,939
-     - +1,363.0 ps
-     - ``i_bank_status`` to ``o_align``, without a register
+     - 12,096
+     - +1,212.2 ps
+     - ``i_bank_status`` to ``o_bank_op``, without a register
+     - present
    * - ``regs``
      - ``ozk_regs``
-     - 32,428
-     - +1,031.2 ps
-     - ``i_paddr`` to ``o_pslverr``, without a register
+     - 32,319
+     - +936.2 ps
+     - ``i_paddr`` to ``o_apb_lut_wr``, without a register
+     - present
    * - ``bin_fit``
      - ``ozk_bin_fit``
-     - 86,108
-     - +1,435.1 ps
-     - within the CORDIC magnitude ``u_gain_mag``
+     - 86,152
+     - +1,450.6 ps
+     - ``u_acc.ref_r`` to the product register ``u_acc.iq_r``
+     - present
 
 Every unit timed here meets 307.2 MHz at the slow corner after synthesis. The
 smallest margin is +1,007.0 ps, in the observation unit. The paths marked as
