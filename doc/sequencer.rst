@@ -210,6 +210,20 @@ products ``err_cand * ref_live * M`` and ``err_live * ref_cand`` are each
 rounded to nearest even, so a candidate within one or two units in the last
 place of the boundary can fall either way. Equality commits.
 
+Two rules of the decision are specified but not built in this release, and
+the tests that show their absence are listed as known failures.
+
+* Verified peak. Each committed bank keeps the peak ``|yd|`` of the
+  verification capture that committed it. A candidate whose verification
+  peak lies below the live bank's by more than a programmed tolerance is
+  rolled back with its own error code, logged in PHASE_DECIDE, because its
+  upper LUT nodes were never exercised (``identify_low_drive``).
+* Pooled live scoring. TRACK scores the live set and the candidate over
+  several interleaved traffic segments, pools the norms, subtracts the ORx
+  noise energy measured during identification and rolls back a candidate
+  whose gain lies within the estimation uncertainty
+  (``identify_track_noisy``).
+
 REF owner tag
 -------------
 
