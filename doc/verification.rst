@@ -419,8 +419,9 @@ Every test except ``top_reset_random`` starts with all registers at zero
 does not hide the other results. ``top_reset_random`` runs ``top_reset``
 from random register contents (``+verilator+rand+reset+2``). ``+APB_TRACE``
 prints every APB transfer. The Small-cell build runs ``top_bypass``,
-``top_peak_limit`` and ``top_regs`` as ``top_small_bypass``,
-``top_small_peak_limit`` and ``top_small_regs``, which are part of ``make
+``top_peak_limit``, ``top_regs``, ``top_reset`` and ``top_reset_random`` as
+``top_small_bypass``, ``top_small_peak_limit``, ``top_small_regs``,
+``top_small_reset`` and ``top_small_reset_random``, which are part of ``make
 test``. The identification tests are compiled out of it.
 
 Results
@@ -455,6 +456,11 @@ top_small_peak_limit   11,024 pairs at a steady limit and 116 next to a
                        4 as predicted
 top_small_regs         64 registers at their reset values, 37 written and
                        read back, 27 unmapped addresses, log overflow
+top_small_reset        2 resets in traffic, 132 register reads at reset
+                       values, 956 pairs exact after the resets, first access
+                       in the first clock out of reset, no reset clock with
+                       ``o_dac_valid`` or ``PREADY`` high
+top_small_reset_random as ``top_small_reset``
 =====================  ======================================================
 
 All runs have the RTL assertions enabled.
