@@ -427,41 +427,41 @@ test``. The identification tests are compiled out of it.
 Results
 ~~~~~~~
 
-=====================  ======================================================
-Test                   Measured
-=====================  ======================================================
-top_bypass             latency 28 clocks in all four chains, 21,620 valid
-                       pairs equal to their input
-top_peak_limit         22,055 pairs at a steady limit and 177 next to a
-                       change equal to the limiter reference, 23,080 limited
-                       samples at least 98% of the limit, guard counts 10, 5,
-                       0 and 7 as predicted
-top_regs               96 registers at their reset values without wait
-                       states, 52 written and read back with ``PSTRB``, 37
-                       unmapped addresses, log overflow and its interrupt
-top_plant              PA outputs equal to 1.4e-15 of their RMS, all 11,008
-                       ORx codes equal, interpolator -68.8 dB against an
-                       ideal delay, noise 0.08 dB from the programmed SNR, 35
-                       samples over range
-top_reset              2 resets in traffic, 192 register reads at reset
-                       values, 2,632 pairs exact after the resets, first
-                       access in the first clock out of reset, no reset clock
-                       with ``o_dac_valid`` or ``PREADY`` high
-top_reset_random       as ``top_reset``
-top_small_bypass       latency 28 clocks in both chains, 12,000 valid pairs
-                       equal to their input
-top_small_peak_limit   11,024 pairs at a steady limit and 116 next to a
-                       change equal to the limiter reference, 10,823 limited
-                       samples at least 98% of the limit, guard counts 8 and
-                       4 as predicted
-top_small_regs         64 registers at their reset values, 37 written and
-                       read back, 27 unmapped addresses, log overflow
-top_small_reset        2 resets in traffic, 132 register reads at reset
-                       values, 956 pairs exact after the resets, first access
-                       in the first clock out of reset, no reset clock with
-                       ``o_dac_valid`` or ``PREADY`` high
-top_small_reset_random as ``top_small_reset``
-=====================  ======================================================
+=======================  ======================================================
+Test                     Measured
+=======================  ======================================================
+top_bypass               latency 28 clocks in all four chains, 21,620 valid
+                         pairs equal to their input
+top_peak_limit           22,055 pairs at a steady limit and 177 next to a
+                         change equal to the limiter reference, 23,080 limited
+                         samples at least 98% of the limit, guard counts 10, 5,
+                         0 and 7 as predicted
+top_regs                 96 registers at their reset values without wait
+                         states, 52 written and read back with ``PSTRB``, 37
+                         unmapped addresses, log overflow and its interrupt
+top_plant                PA outputs equal to 1.4e-15 of their RMS, all 11,008
+                         ORx codes equal, interpolator -68.8 dB against an
+                         ideal delay, noise 0.08 dB from the programmed SNR, 35
+                         samples over range
+top_reset                2 resets in traffic, 192 register reads at reset
+                         values, 2,632 pairs exact after the resets, first
+                         access in the first clock out of reset, no reset clock
+                         with ``o_dac_valid`` or ``PREADY`` high
+top_reset_random         as ``top_reset``
+top_small_bypass         latency 28 clocks in both chains, 12,000 valid pairs
+                         equal to their input
+top_small_peak_limit     11,024 pairs at a steady limit and 116 next to a
+                         change equal to the limiter reference, 10,823 limited
+                         samples at least 98% of the limit, guard counts 8 and
+                         4 as predicted
+top_small_regs           64 registers at their reset values, 37 written and
+                         read back, 27 unmapped addresses, log overflow
+top_small_reset          2 resets in traffic, 132 register reads at reset
+                         values, 956 pairs exact after the resets, first access
+                         in the first clock out of reset, no reset clock with
+                         ``o_dac_valid`` or ``PREADY`` high
+top_small_reset_random   as ``top_small_reset``
+=======================  ======================================================
 
 All runs have the RTL assertions enabled.
 
