@@ -58,13 +58,14 @@ Failing tests
        stays within the specification's 800,000 clocks (740,112 in
        ``identify_clocks``).
    * - ``identify_align_loop40``
-     - The closed loop with the alignment estimated reaches -35.8 dB against
-       the -40 dB target. The estimated loop delay includes the PA's own
-       group delay (0.086 samples, less the estimate's error), so the loop
-       learns a target 0.056 samples late. With that lag removed the PA output
-       is at -54.8 dB. The test scores at the plant's delay without the PA's
-       group delay, and whether the specification's "true delay" should
-       include it is not settled.
+     - The closed loop with the alignment estimated reaches -32.9 dB against
+       the -40 dB target. The estimated loop delay takes in the PA's own
+       group delay, so the loop learns a target that the PA output lags by
+       0.081 samples against the plant's delay without it. With that lag
+       removed the PA output is at -55.9 dB. Whether the specification's
+       "true delay" of the plant should include the PA's group delay is not
+       settled. ``identify_align_loop20`` passes its relative target (0.04 dB
+       better than this run) but sits at the same -32.9 dB.
    * - ``identify_auto_step``
      - ``CH_ALIGN_STEP`` reads 0.99915 against the model's 2/(Jmin + Jmax) of
        0.99823 from the same capture, outside the 0.00037 quantization

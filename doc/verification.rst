@@ -846,31 +846,31 @@ commit, against the desired signal at the plant's true delay.
 ==========================================  ==============  =========================================
 Figure                                      Target          Measured
 ==========================================  ==============  =========================================
-identification clocks, N = 8,192, K = 8,    800,000         729,364 (JOB_CLOCKS 729,363), committed,
+identification clocks, N = 8,192, K = 8,    800,000         740,112 (JOB_CLOCKS 740,111), committed,
 L = 16, alignment estimated                                 alignment estimated
 (``make test-identify_clocks``)
-estimated delay against the plant in the    0.005 samples   -0.0140 (fails), c 0.011 % (limit 0.2 %)
+estimated delay against the plant in the    0.005 samples   -0.0041, c 0.013 % (limit 0.2 %)
 same run
-estimated delay, fraction 0 to 0.95,         0.005 samples   0.0193 at 0.90 (fails), 8 of 20 over
+estimated delay, fraction 0 to 0.95,         0.005 samples   0.0061 at 0.65 (fails), 2 of 20 over
 N = 2,048 (``identify_align_sweep``)
-delay 90 and 105 in a window of 90 to 105,   found,          105 found, 90 found as 89.982 (fails),
+delay 90 and 105 in a window of 90 to 105,   found,          both found,
 89 and 106 outside                           refused         89 and 106 refused with
                                                              ERR_OUT_OF_WINDOW and KNOWN cleared
 averaging gain on noise alone, L = 2 to 64   0.5 dB          -0.055 dB at worst (18.11 dB at L = 64)
 (``identify_noise_gain``)
 automatic step against the model's           Q4.12 and       0.99915 against 0.99823 (fails),
 2/(Jmin + Jmax) (``identify_auto_step``)     Q3.13 steps     1.00403 against 1.00384
-closed-loop NMSE, alignment estimated,       -40 dB          -35.8 dB (fails), ACLR -66.7 dB, -54.8 dB
-40 dB ORx SNR, L = 8                                         without the PA output's 0.056-sample lag
+closed-loop NMSE, alignment estimated,       -40 dB          -32.9 dB (fails), ACLR -65.4 dB, -55.9 dB
+40 dB ORx SNR, L = 8                                         without the PA output's 0.081-sample lag
 (``identify_align_loop40``)
-closed-loop NMSE, alignment estimated,       +3 dB           -35.7 dB, 0.1 dB better than its 40 dB
-20 dB ORx SNR, L = 64, against 40 dB                         run, ACLR -64.8 dB
+closed-loop NMSE, alignment estimated,       +3 dB           0.04 dB better than its 40 dB
+20 dB ORx SNR, L = 64, against 40 dB                         run, ACLR -64.8 dB (-32.9 dB)
 (``identify_align_loop20``)
-closed-loop NMSE, peak at full scale         -40 dB          -32.9 dB (fails), ACLR -51.7 dB, -45.7 dB
-(``identify_peak_full``)                                    without the 0.078-sample lag
+closed-loop NMSE, peak at full scale         -40 dB          -31.7 dB (fails), ACLR -51.9 dB, -45.7 dB
+(``identify_peak_full``)                                    without the 0.091-sample lag
 closed-loop NMSE, peak 20 dB below full      -40 dB          not reached, IDENTIFY ends with
 scale (``identify_peak_backoff``)                            ERR_NORM (fails)
-correlator saturation count, both peak       0               not readable (fails)
+correlator saturation count, both peak       0               0 with the peak at full scale
 tests
 steps 1.9 and 2.5 times 1/Jmax               model's         none; one rerun in iteration 2, as the
 (``identify_step_bound``)                    detections      model
@@ -896,8 +896,8 @@ blanked ORx and PA trip                     capture         both ERR_CAP_REJECTS
 OBS with repetition 1 slipped               exact           2,048 of 2,048 over repetitions 0, 2,
 (``identify_slip``)                                         3 and 4
 slip before verification and between        capture         both ERR_CAP_REJECTS, live set kept,
-iterations (``identify_slip``)              rejects in      the first logged in PHASE_TRIAL
-                                            its phase       (fails)
+iterations (``identify_slip``)              rejects in      logged in PHASE_VERIFY and
+                                            its phase       PHASE_CAPTURE
 slip at loop fraction 0.48 and 0.50         exact           repetition 1 rejected and no other,
 (``identify_slip_half48``, ``_half50``)                     estimated delays 94.468 and 94.479
 tone with SOLVER_* at reset values          condition       ERR_CONDITION in PHASE_SOLVE, live
@@ -926,17 +926,18 @@ the same with a PA gain of 2                within 3 dB in  commanded: -53.5, dr
                                                             rounds -41.3, -51.4 dB
 ==========================================  ==============  =========================================
 
-The 20 dB SNR case with L = 64 is ``identify_align_loop20``. The tests that
-estimate the alignment miss the 0.005-sample limit by up to 0.02 samples, and
-their closed loop sits near -35 dB because the PA output keeps a fractional
-lag of about 0.06 samples (see the known issues). The model aligns the
+The 20 dB SNR case with L = 64 is ``identify_align_loop20``. With the
+fractional refinement over the whole capture, ``identify_clocks`` estimates
+the delay within 0.0041 samples, while ``identify_align_sweep`` still misses
+the 0.005-sample limit by up to 0.0011 samples. The closed loop of the tests
+that estimate the alignment sits near -33 dB because the PA output keeps a
+fractional lag of about 0.08 samples (see the known issues). The model aligns the
 captures with the Farrow taps of the observation unit. With its own
 least-squares filter instead, it put the candidate NMSE 0.10 dB away from
 the register in both laws (-48.98 dB against -48.88 dB for the linear law).
 
-``identify_slip`` fails because the verification capture that fails on the
-slip is logged with PHASE_TRIAL although ``JOB_STATUS`` showed PHASE_VERIFY
-while it ran. ``identify_abort_phases`` passes in all 31 phases. The two
+``identify_slip`` checks that the verification capture that fails on the
+slip is logged with PHASE_VERIFY, in which it ran. ``identify_abort_phases`` passes in all 31 phases. The two
 TRACK jobs with the strobes stopped end 20,042 and 20,047 clocks after the
 ABORT, inside the ``STROBE_TIMEOUT`` of 20,000 that the bound allows, and
 the VERIFY job is not part of the sweep.
@@ -975,7 +976,6 @@ correlation to the error in PLAY0, and it requires a normalized correlation
 of at least 0.5. This holds while the error follows x, as after a gain and
 phase drift, and a TRACK on a well-linearized chain would fail this check.
 
-===================  =================================================================
 Design-review tests
 -------------------
 
