@@ -113,6 +113,12 @@ Checks that fail or do not run
        cells and the complex multipliers 37 %. A correlator of 64 lanes is
        about half a million gates. Layout of the full design is not expected
        to be feasible in the reference flow without reduced sizes.
+   * - CI run time
+     - ``.ci/run`` took 30 minutes 20 seconds in a fresh clone on 8 cores
+       (``make test`` 737 s with 63 tests, ``make mutants`` 1,077 s with all
+       30 rows), against the ten-minute aim. One top-level harness build per
+       shipped build brought the test step down per test, but the number of
+       tests and mutant rows has grown.
    * - Sequencer testbench cycle limit
      - The watchdog of ``test-seq_unit`` was raised from 400,000 to 2,000,000
        clocks when the ABORT sweep over every phase of IDENTIFY and TRACK was

@@ -552,8 +552,9 @@ any target failed.
 Results
 -------
 
-The table gives one run of ``.ci/run`` in a fresh clone on 8 cores, with a
-mutant run of other rows going on beside it.
+The table gives one run of ``.ci/run`` in a fresh clone on 8 cores, with two
+unit syntheses running beside it. ``make lint`` and ``make elab`` run in the
+background during ``make test``, so their times overlap it.
 
 .. list-table::
    :header-rows: 1
@@ -563,24 +564,28 @@ mutant run of other rows going on beside it.
      - Run time
    * - ``make lint``
      - both builds clean
-     - 18 s
+     - 13 s
    * - ``make test``
-     - 35 passed, 0 failed, with ``identify_linear`` and ``identify_abort``
-       reported as listed known failures
-     - 1,114 s
+     - 63 passed, 0 failed, with ``observation_budget``,
+       ``identify_align_sweep``, ``identify_align_loop40``,
+       ``identify_auto_step``, ``identify_peak_full``,
+       ``identify_peak_backoff``, ``identify_low_drive`` and
+       ``identify_track_noisy`` reported as listed known failures
+     - 737 s
    * - ``make elab``
      - both builds clean
-     - 60 s
+     - 39 s
    * - ``make mutants``
-     - 20 rows of the actuator, bank manager, solver, LUT generator,
-       correlator and ILC engine: 17 killed, M05 and M17 waived as
+     - all 30 rows of the ten units: 27 killed, M05 and M17 waived as
        equivalent, M18 proved equivalent by ``make mutants-eqy``
-     - 307 s
+     - 1,077 s
 
-The run is over the ten-minute aim, mostly in building the two top-level
-testbenches. The bin fitter's row joined after this run, and the rows of the
-observation unit, register block and sequencer have not joined because
-M23, M27, M28 and M29 survive their tests. ``make synth`` was run by hand on
-one actuator (see doc/actuator.rst), ``make pnr`` has not been run on a
-project design, and ``make formal`` is not yet part of CI because the
-peak-limiter proof does not close. Coverage is not measured yet.
+The whole run took 30 minutes 20 seconds, over the ten-minute aim. The
+mutant step is the larger part, because every row rebuilds and reruns its
+unit's tests, and the sequencer test alone now runs an ABORT sweep of about
+1.3 million clocks. Two tests were added after this run
+(``top_small_reset`` and ``top_small_reset_random``), and they pass on their
+own. ``make synth`` was run by hand on every unit (see Unit timing), ``make
+pnr`` has not been run on a project design, and ``make formal`` is not yet
+part of CI because the peak-limiter proof does not close. Coverage is not
+measured yet.
