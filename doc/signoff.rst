@@ -428,11 +428,11 @@ not been timed yet.
      - RTL timed
    * - ``observation``
      - ``ozk_observation``
-     - 458,046
-     - +1,007.0 ps
+     - 596,078
+     - +1,035.4 ps
      - the reject count of ``u_capture`` to ``o_cap_reason`` through a
        compare
-     - before the latest changes
+     - present
    * - ``capture_mem``
      - ``ozk_capture_mem``
      - 37,409

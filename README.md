@@ -97,7 +97,7 @@ identification tests.
 | tracking through PA drift, mu = 1 | restored | within 3 dB of the figure before the drift in 3 rounds | `test-track_drift`, `test-track_drift_gain2` |
 | solver and LUT generator | at most 35,000 clocks | 16,043 clocks worst | `test-solver_unit` |
 | one actuator at 307.2 MHz, ASAP7 slow corner | no negative slack | +1,628.9 ps, 892,630 cells after synthesis | `synth` |
-| every other unit at 307.2 MHz, ASAP7 slow corner | no negative slack | +936.2 ps worst after synthesis (register block), three units not yet re-timed after their latest changes | `synth SYNTH_DESIGN=<unit>` |
+| every other unit at 307.2 MHz, ASAP7 slow corner | no negative slack | +936.2 ps worst after synthesis (register block), the correlator not yet re-timed after its latest changes | `synth SYNTH_DESIGN=<unit>` |
 
 Synthesis runs outside CI (`make synth`, `make synth-units`), and unit
 timing is listed in doc/signoff.rst. The full Macro build has not been
