@@ -21,13 +21,6 @@ CLOSED_LOOP_TARGET_DB = -40.0
 LOW_SNR_MARGIN_DB = 3.0
 
 
-def finished(folder, name):
-    path = os.path.join(folder, "sim.log")
-    lines = open(path).read().splitlines() if os.path.exists(path) else []
-    return any(line.startswith(f"DONE {name}:") for line in lines) and not any(
-        line.startswith("FAIL") for line in lines)
-
-
 def estimate(run, prefix=""):
     known, delay, frac, c_re, c_im, step = run.value(f"{prefix}estimate").split()
     return {"known": int(known), "delay": int(delay), "frac": float(frac),
@@ -126,7 +119,7 @@ def score_loop(run, reference=None):
         return text + f" (target {CLOSED_LOOP_TARGET_DB:.0f} dB)"
 
     base = identify.Run(reference)
-    if not run.check(finished(reference, "identify_align_loop40"), "the 40 dB reference run did not finish"):
+    if not run.check(identify.finished(reference, "identify_align_loop40"), "the 40 dB reference run did not finish"):
         return text
     run.check(base.value("result", int) == 0, f"40 dB reference IDENTIFY ended with code {base.value('result')}")
     base_nmse, _, base_aclr = closed_loop(base)
@@ -186,7 +179,7 @@ def main():
     reference = sys.argv[3] if len(sys.argv) > 3 else None
     name = f"identify_{test}"
     run = identify.Run(folder)
-    run.check(finished(folder, name), f"the simulation did not finish cleanly, see {folder}/sim.log")
+    run.check(identify.finished(folder, name), f"the simulation did not finish cleanly, see {folder}/sim.log")
     try:
         if test == "auto_step":
             figures = score_auto_step(run)

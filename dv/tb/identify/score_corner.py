@@ -8,8 +8,8 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from score_identify import (CAND_TOLERANCE_DB, INDEX_LEAD, Run,  # noqa: E402
-                            capture_nmse_db, committed_obs, norm_pair, ratio_db, read_samples,
+from score_identify import (CAND_TOLERANCE_DB, INDEX_LEAD,  # noqa: E402
+                            capture_nmse_db, score_main, committed_obs, norm_pair, ratio_db, read_samples,
                             read_trace, rows_between)
 
 REPETITION_GAP = 16
@@ -137,24 +137,8 @@ def score_baseline(run):
 
 def main():
     test, folder = sys.argv[1], sys.argv[2]
-    name = f"identify_{test}"
-    log = os.path.join(folder, "sim.log")
-    lines = open(log).read().splitlines() if os.path.exists(log) else []
-    if not any(line.startswith(f"DONE {name}:") for line in lines) or any(
-            line.startswith("FAIL") for line in lines):
-        print(f"FAIL {name}: the simulation did not finish cleanly, see {log}")
-        return 1
-    run = Run(folder)
-    try:
-        if test in ("overrange", "slip", "slip_half48", "slip_half50"):
-            figures = score_baseline(run)
-        else:
-            print(f"FAIL {name}: no scoring for this test")
-            return 1
-    except (OSError, KeyError, ValueError, IndexError, StopIteration) as error:
-        print(f"FAIL {name}: scoring could not run: {error}")
-        return 1
-    return run.verdict(name, figures)
+    return score_main(test, f"identify_{test}", folder,
+                      {name: score_baseline for name in ("overrange", "slip", "slip_half48", "slip_half50")})
 
 
 if __name__ == "__main__":

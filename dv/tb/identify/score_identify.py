@@ -512,32 +512,39 @@ def score_average(run):
     return "; ".join(figures)
 
 
-def main():
-    test, folder = sys.argv[1], sys.argv[2]
-    name = f"identify_{test}"
-    log = os.path.join(folder, "sim.log")
-    lines = open(log).read().splitlines() if os.path.exists(log) else []
-    if not any(line.startswith(f"DONE {name}:") for line in lines) or any(
-            line.startswith("FAIL") for line in lines):
-        print(f"FAIL {name}: the simulation did not finish cleanly, see {log}")
+def finished(folder, name):
+    path = os.path.join(folder, "sim.log")
+    lines = open(path).read().splitlines() if os.path.exists(path) else []
+    return any(line.startswith(f"DONE {name}:") for line in lines) and not any(
+        line.startswith("FAIL") for line in lines)
+
+
+def score_main(test, name, folder, scorers):
+    """Scores a run that ended cleanly with the scorer of its test and prints the verdict."""
+    if not finished(folder, name):
+        print(f"FAIL {name}: the simulation did not finish cleanly, see {os.path.join(folder, 'sim.log')}")
+        return 1
+    if test not in scorers:
+        print(f"FAIL {name}: no scoring for this test")
         return 1
     run = Run(folder)
     try:
-        if test in ("linear", "gain"):
-            figures = score_identify(run, test)
-        elif test == "bitexact":
-            figures = score_bitexact(run)
-        elif test == "selection":
-            figures = score_selection(run)
-        elif test == "average":
-            figures = score_average(run)
-        else:
-            print(f"FAIL {name}: no scoring for this test")
-            return 1
+        figures = scorers[test](run)
     except (OSError, KeyError, ValueError, IndexError, StopIteration) as error:
         print(f"FAIL {name}: scoring could not run: {error}")
         return 1
     return run.verdict(name, figures)
+
+
+def main():
+    test, folder = sys.argv[1], sys.argv[2]
+    return score_main(test, f"identify_{test}", folder, {
+        "linear": lambda run: score_identify(run, "linear"),
+        "gain": lambda run: score_identify(run, "gain"),
+        "bitexact": score_bitexact,
+        "selection": score_selection,
+        "average": score_average,
+    })
 
 
 if __name__ == "__main__":

@@ -7,9 +7,10 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from score_identify import (CAND_TOLERANCE_DB, INDEX_LEAD, PHASE_BASELINE, Run,  # noqa: E402
+from score_identify import (CAND_TOLERANCE_DB, INDEX_LEAD, PHASE_BASELINE,  # noqa: E402
                             actuator_outputs, capture_nmse_db, norm_pair, ratio_db, read_lut,
-                            read_phases, read_samples, read_trace, repetition_model, rows_between)
+                            read_phases, read_samples, read_trace, repetition_model, rows_between,
+                            score_main)
 from ozk_model import metrics  # noqa: E402
 
 # The ORx port sees a DAC pair 20 clocks later (40 samples of plant delay).
@@ -132,24 +133,7 @@ def score_reidentify_baseline(run):
 
 def main():
     test, folder = sys.argv[1], sys.argv[2]
-    name = f"identify_{test}"
-    log = os.path.join(folder, "sim.log")
-    lines = open(log).read().splitlines() if os.path.exists(log) else []
-    if not any(line.startswith(f"DONE {name}:") for line in lines) or any(
-            line.startswith("FAIL") for line in lines):
-        print(f"FAIL {name}: the simulation did not finish cleanly, see {log}")
-        return 1
-    run = Run(folder)
-    try:
-        if test == "reidentify_baseline":
-            figures = score_reidentify_baseline(run)
-        else:
-            print(f"FAIL {name}: no scoring for this test")
-            return 1
-    except (OSError, KeyError, ValueError, IndexError, StopIteration) as error:
-        print(f"FAIL {name}: scoring could not run: {error}")
-        return 1
-    return run.verdict(name, figures)
+    return score_main(test, f"identify_{test}", folder, {"reidentify_baseline": score_reidentify_baseline})
 
 
 if __name__ == "__main__":

@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
 """Scores the Small-cell identification, tracking and swap tests against the reference model."""
-import os
 import sys
 
 import numpy as np
@@ -339,28 +338,11 @@ def score_swaps(run, trace):
 
 def main():
     test, folder = sys.argv[1], sys.argv[2]
-    log = os.path.join(folder, "sim.log")
-    lines = open(log).read().splitlines() if os.path.exists(log) else []
-    if not any(line.startswith(f"DONE {test}:") for line in lines) or any(
-            line.startswith("FAIL") for line in lines):
-        print(f"FAIL {test}: the simulation did not finish cleanly, see {log}")
-        return 1
-    run = common.Run(folder)
-    try:
-        trace = common.read_trace(run)
-        if test == "small_identify":
-            figures = score_identify(run, trace)
-        elif test == "small_track":
-            figures = score_track(run, trace, 3)
-        elif test == "small_swaps":
-            figures = score_swaps(run, trace)
-        else:
-            print(f"FAIL {test}: no scoring for this test")
-            return 1
-    except (OSError, KeyError, ValueError, IndexError, StopIteration) as error:
-        print(f"FAIL {test}: scoring could not run: {error}")
-        return 1
-    return run.verdict(test, figures)
+    return common.score_main(test, test, folder, {
+        "small_identify": lambda run: score_identify(run, common.read_trace(run)),
+        "small_track": lambda run: score_track(run, common.read_trace(run), 3),
+        "small_swaps": lambda run: score_swaps(run, common.read_trace(run)),
+    })
 
 
 if __name__ == "__main__":
