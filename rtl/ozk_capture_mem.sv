@@ -97,10 +97,7 @@ module ozk_capture_mem
   assign o_slot = slot_r;
 
   // background round robin per memory
-  localparam cap_client_e BACKGROUND_CLIENT[BACKGROUND_CLIENTS] = '{
-      CLIENT_APB,
-      CLIENT_CORR
-  };
+  localparam cap_client_e BACKGROUND_CLIENT[BACKGROUND_CLIENTS] = '{CLIENT_APB, CLIENT_CORR};
 
   for (genvar m = 0; m < MEMS; m++) begin : g_arb
     for (genvar b = 0; b < BACKGROUND_CLIENTS; b++) begin : g_background

@@ -371,7 +371,6 @@ module ozk_observation
   assign slip_pattern = pattern_valid_r[i_cap_chain] ? pattern_r[i_cap_chain]
       : {SLIP_LAGS{SLIP_PATTERN_W'(1 << (SLIP_PATTERN_W - 1))}};
 
-
   // The search reads REF and OBS on the conditioning slots, which are idle
   // while it runs, and the slip check borrows the REF one during a capture.
   assign slip_owns_ref = slip_ref_active && o_cap_busy;
