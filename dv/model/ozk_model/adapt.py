@@ -2,7 +2,8 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import gmp
+from . import actuator, gmp
+from .constants import MAG_MAX
 
 
 FARROW_TAPS = np.arange(-2, 4)
@@ -133,6 +134,62 @@ def fractional_advance(x, tau, farrow=DEFAULT_FARROW, wrap=True):
             keep &= inside
             out += weight * np.where(inside, x[np.clip(source, 0, count - 1)], 0)
     return out, keep
+
+
+def periodic_delay(x, tau):
+    """x(n - tau) of a signal that repeats every len(x) samples, exact by DFT."""
+    x = np.asarray(x)
+    frequency = np.fft.fftfreq(len(x))
+    return np.fft.ifft(np.fft.fft(x) * np.exp(-2j * np.pi * frequency * tau))
+
+
+COND_FRAC = 16
+COND_SCALE_BITS = 3
+COND_MAX = (1 << (COND_FRAC + 1)) - 1
+
+
+def condition_fixed(obs, log2_l, delay, fraction, farrow=DESIGN_FARROW):
+    """y_norm of an averaged pass with c = 1 as integers, 1.0 being 65536.
+
+    The OBS sums are scaled by (S * 8 + L/2) >> log2 L, read circularly from
+    D - 2 through the Farrow with its integer weights for the Q0.16 fraction,
+    rounded half up to Q2.16 and saturated."""
+    obs = np.asarray(obs)
+    count = len(obs)
+    words = farrow.weight_words(fraction)
+    half = farrow.weight_frac - 1
+    n = np.arange(count)
+    parts = []
+    for part in (obs.real, obs.imag):
+        scaled = ((np.rint(part).astype(np.int64) << COND_SCALE_BITS) + ((1 << log2_l) >> 1)) >> log2_l
+        acc = np.zeros(count, np.int64)
+        for word, tap in zip(words, farrow.taps):
+            acc += int(word) * scaled[(n + delay + tap) % count]
+        parts.append(np.clip((acc + (1 << half)) >> farrow.weight_frac, -COND_MAX - 1, COND_MAX))
+    return parts[0] + 1j * parts[1]
+
+
+def gain_extremes_fixed(y_norm, ref, threshold):
+    """Jmin and Jmax of the gain pass from y_norm (Q2.16 integers) and REF (Q1.15 integers).
+
+    Magnitudes are those of the actuator CORDIC, the threshold is compared
+    with the REF magnitude, and the ratios are normalized by |c| = E / |S|.
+    The quotient and the normalization are exact, because their rounding
+    is not defined beyond the Q4.12 result."""
+    y_norm = np.asarray(y_norm)
+    ref = np.asarray(ref)
+    ref_q216 = 2 * ref
+    power = np.sum(np.abs(ref_q216) ** 2)
+    scale = power / abs(np.sum(y_norm * np.conj(ref_q216)))
+    y_mag = actuator.cordic_mag(y_norm.real.astype(np.int64), y_norm.imag.astype(np.int64))
+    ref_mag = actuator.cordic_mag(ref.real.astype(np.int64), ref.imag.astype(np.int64))
+    use = ref_mag >= threshold
+    if not np.any(use):
+        raise ValueError("no REF magnitude reaches the threshold")
+    if np.any(y_mag[use] >= MAG_MAX):
+        raise ValueError("a y_norm magnitude reaches the CORDIC limit")
+    ratio = (y_mag[use] / 65536.0) / (ref_mag[use] / 32768.0) * scale
+    return float(ratio.min()), float(ratio.max())
 
 
 def correlation(y, ref, lag):
