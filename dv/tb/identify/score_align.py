@@ -12,7 +12,7 @@ import score_identify as identify  # noqa: E402
 from ozk_model import adapt, metrics  # noqa: E402
 from ozk_model.constants import ACT_LATENCY  # noqa: E402
 
-ORX_FULL_SCALE = 8192
+FRAC_ONE = 65536
 REF_FULL_SCALE = 32768
 STEP_LSB = 1 / 8192
 GAIN_EXTREME_LSB = 1 / 4096
@@ -66,14 +66,28 @@ def loop_gain(run):
 
 
 def closed_loop(run):
-    """Closed loop against g x, g being the PA gain at the initial drive that c = 1/g normalizes."""
+    """Closed loop against g x(n - tau), the plant's delay and gain at the initial drive.
+
+    Returns the NMSE there, the NMSE at zero fraction, the best integer lag,
+    ACLR and tau."""
+    tau, g = plant_truth(run)
     trace = identify.read_trace(run)
-    trace["pa"] = trace["pa"] / loop_gain(run)
-    return identify.closed_loop(trace, run.value("traffic_first", int), run.value("traffic_last", int))
+    trace["pa"] = trace["pa"] / g
+    first, last = run.value("traffic_first", int), run.value("traffic_last", int)
+    zero_nmse, lag, aclr = identify.closed_loop(trace, first, last)
+
+    rows = identify.rows_between(trace, first + 64, last - ACT_LATENCY - 8)
+    x = trace["tx"][rows].reshape(-1) / REF_FULL_SCALE
+    y = trace["pa"][rows + ACT_LATENCY + 1].reshape(-1)
+    period = run.value("samples", int)
+    if x.size < period or np.any(x[period:] != x[:-period]):
+        raise ValueError(f"the chain input in the scoring window does not repeat every {period} samples")
+    desired = np.resize(adapt.periodic_delay(x[:period], tau), x.size)
+    return metrics.nmse_db(y, desired), zero_nmse, lag, aclr, tau
 
 
 def best_fraction(run):
-    """Fractional delay of the PA output against g x over one period, and the NMSE once it is removed."""
+    """Fractional delay of the PA output against g x over one period, measured on the run."""
     trace = identify.read_trace(run)
     rows = identify.rows_between(trace, run.value("traffic_first", int) + 64,
                                  run.value("traffic_last", int) - ACT_LATENCY - 8)
@@ -83,9 +97,7 @@ def best_fraction(run):
     frequency = np.fft.fftfreq(count)
     cross = np.fft.fft(y) * np.conj(np.fft.fft(x))
     grid = np.linspace(-0.5, 0.5, 2001)
-    tau = grid[int(np.argmax([abs(np.sum(cross * np.exp(2j * np.pi * frequency * t))) for t in grid]))]
-    shifted = np.fft.ifft(np.fft.fft(y) * np.exp(2j * np.pi * frequency * tau))
-    return float(tau), metrics.nmse_db(shifted, x)
+    return float(grid[int(np.argmax([abs(np.sum(cross * np.exp(2j * np.pi * frequency * t))) for t in grid]))])
 
 
 def estimate_errors(run, found):
@@ -108,11 +120,11 @@ def loop_text(run):
 def score_loop(run, reference=None):
     run.check(run.value("result", int) == 0, f"IDENTIFY ended with code {run.value('result')}")
     run.check(estimate(run)["known"] == 1, "KNOWN clear after the estimate")
-    nmse, lag, aclr = closed_loop(run)
+    nmse, zero_nmse, lag, aclr, tau = closed_loop(run)
     run.check(lag == 0, f"PA output best aligned at {lag} samples from the true delay")
-    tau, aligned = best_fraction(run)
-    text = (f"{loop_text(run)}: closed loop {nmse:.2f} dB, ACLR {aclr:.1f} dB; the PA output lags g x by "
-            f"{tau:.3f} samples, {aligned:.2f} dB once that is removed")
+    text = (f"{loop_text(run)}: closed loop {nmse:.2f} dB at the plant's delay of {tau:.4f} samples, "
+            f"ACLR {aclr:.1f} dB; {zero_nmse:.2f} dB at zero fraction, PA output best aligned at "
+            f"{best_fraction(run):.3f} samples")
     if reference is None:
         run.check(nmse <= CLOSED_LOOP_TARGET_DB,
                   f"closed-loop NMSE {nmse:.2f} dB above {CLOSED_LOOP_TARGET_DB:.0f} dB")
@@ -122,25 +134,22 @@ def score_loop(run, reference=None):
     if not run.check(identify.finished(reference, "identify_align_loop40"), "the 40 dB reference run did not finish"):
         return text
     run.check(base.value("result", int) == 0, f"40 dB reference IDENTIFY ended with code {base.value('result')}")
-    base_nmse, _, base_aclr = closed_loop(base)
+    base_nmse, base_zero, _, base_aclr, _ = closed_loop(base)
     run.check(nmse <= base_nmse + LOW_SNR_MARGIN_DB,
               f"closed loop {nmse:.2f} dB is {nmse - base_nmse:.2f} dB worse than the 40 dB run "
               f"({base_nmse:.2f} dB), limit {LOW_SNR_MARGIN_DB:.0f} dB")
-    return (text + f"; 40 dB run {loop_text(base)}: {base_nmse:.2f} dB, ACLR {base_aclr:.1f} dB; "
-            f"{nmse - base_nmse:+.2f} dB (limit +{LOW_SNR_MARGIN_DB:.0f} dB)")
+    return (text + f"; 40 dB run {loop_text(base)}: {base_nmse:.2f} dB ({base_zero:.2f} dB at zero "
+            f"fraction), ACLR {base_aclr:.1f} dB; {nmse - base_nmse:+.2f} dB (limit +{LOW_SNR_MARGIN_DB:.0f} dB)")
 
 
 def expected_step(run, prefix, found):
-    """2/(Jmin + Jmax) from the capture the estimate ran on, at the estimated alignment."""
+    """Jmin and Jmax of the gain pass on the capture the estimate ran on, at the estimated alignment."""
     log2_l = run.value("log2_l", int)
     ref = identify.read_samples(run.path(f"{prefix}ref.txt"))
     obs = identify.committed_obs(run, prefix)
-    y, _ = adapt.fractional_advance(obs / (ORX_FULL_SCALE * (1 << log2_l)), found["delay"] + found["frac"])
-    yd = ref / REF_FULL_SCALE
-    g = adapt.complex_gain(y, yd)
-    use = np.abs(ref) >= AMP_THRESHOLD
-    ratio = np.abs(y[use]) / (abs(g) * np.abs(yd[use]))
-    return float(ratio.min()), float(ratio.max())
+    fraction = int(np.floor(found["frac"] * FRAC_ONE + 0.5))
+    y_norm = adapt.condition_fixed(obs, log2_l, found["delay"], fraction)
+    return adapt.gain_extremes_fixed(y_norm, ref, AMP_THRESHOLD)
 
 
 def score_auto_step(run):
