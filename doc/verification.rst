@@ -692,11 +692,10 @@ identify_clocks        IDENTIFY with N = 8,192, K = 8, L = 16 and the alignment 
                        search window). It must commit, and both the testbench's count from
                        the JOB_CMD access to the interrupt and JOB_CLOCKS must be at most
                        800,000. ``CH_ALIGN_*`` must then read ``KNOWN``, a delay within 0.005
-                       samples of the plant's and a c within 0.2 % of the plant's. The
-                       plant's delay is ``2 (ACT_LATENCY - 1)`` plus the ORx delay and
-                       fraction plus the delay at which the noiseless PA output best
-                       correlates with yd, and its gain g is that correlation over the energy
-                       of yd (``align_truth.py`` in ``dv/tests/cases``), so c = 1/g.
+                       samples of the loop delay and a c within 0.2 % of 1/g. The loop delay
+                       is ``2 (ACT_LATENCY - 1)`` plus the ORx delay and fraction plus the
+                       plant's true delay tau, and g is the plant's gain, both defined
+                       below the table.
 identify_align_sweep   Linear memoryless PA, N = 2,048, K = 1, L = 1, window of lags 86 to
                        101. Twenty IDENTIFY jobs with the ORx fraction at 0, 0.05, ..., 0.95,
                        each aborted in its update pass, must each leave ``KNOWN`` set and a
@@ -716,21 +715,27 @@ identify_auto_step     N = 2,048, L = 4, alignment unknown, ``AUTO_STEP`` set, K
                        jobs with ``CH_ALIGN_STEP`` at 0 and at 3/Jmax are aborted at the
                        first phase shown after the update pass, before the baseline capture
                        writes OBS. ``CH_ALIGN_STEP`` must equal 2/(Jmin + Jmax) within the
-                       quantization of Jmin and Jmax (Q4.12) and of the step (Q3.13), Jmin
-                       and Jmax being computed by the model from the committed OBS bank and
-                       REF at the estimated delay and fraction, as the gain estimate defines
-                       them.
+                       quantization of Jmin and Jmax (Q4.12) and of the step (Q3.13). Jmin
+                       and Jmax are computed from the committed OBS bank and REF at the
+                       estimated delay and fraction with the arithmetic of the gain pass:
+                       the scaled OBS sums through the Farrow with its integer weights,
+                       rounded half up to Q2.16 and saturated, the actuator CORDIC on y_norm
+                       and on REF, and the threshold on the REF magnitude. The quotient and
+                       the normalization by ``|c| = E/|S|`` are taken exactly, because the
+                       observation document gives no rounding for them.
 identify_align_loop40  As ``identify_clocks`` with N = 2,048, L = 8, K = 6, gamma = 1/Jmax. It
-                       must commit, and the closed-loop NMSE in traffic must be -40 dB or
-                       better, scored against g x at the forward latency because the
-                       estimated c makes g yd the learning target. ACLR is printed, with the
-                       fractional lag of the PA output and the NMSE once it is removed.
-identify_align_loop20  The same at 20 dB ORx SNR with L = 64. Its closed-loop NMSE must be
-                       at most 3 dB above that of a 40 dB run made by the same target.
+                       must commit, and the closed-loop NMSE in traffic at the plant's true
+                       delay must be -40 dB or better, with the best integer lag at zero.
+                       ACLR, the NMSE at zero fraction and the fractional lag measured on the
+                       PA output are printed for information.
+identify_align_loop20  The same at 20 dB ORx SNR with L = 64. Its closed-loop NMSE at the
+                       plant's true delay must be at most 3 dB above that of a 40 dB run made
+                       by the same target.
 identify_peak_full     As ``identify_align_loop40`` with ``AUTO_STEP``, the traffic file
                        rescaled so that its largest magnitude is 32767 and the PA saturation
                        raised to 2.0 so that the peaks can pass. The correlator's saturation
-                       count must read zero and the closed loop must reach -40 dB.
+                       count must read zero and the closed loop at the plant's true delay
+                       must reach -40 dB.
 identify_peak_backoff  The same with the largest magnitude 20 dB below full scale.
 identify_step_bound    The memoryless PA of ``identify_diverge`` with gamma = 1.9/Jmax and
                        2.5/Jmax. Neither may log ``ERR_DIVERGED``. The number of update reruns
@@ -835,6 +840,35 @@ track_drift_gain2      track_drift with a PA gain of 2 (gamma = 1/Jmax scaled wi
                        gamma times e would not shrink the error.
 =====================  ========================================================================
 
+Plant's true delay
+~~~~~~~~~~~~~~~~~~
+
+A test that estimates its own alignment sees the PA only through the ORx, so
+the loop delay it measures contains the group delay of the PA as well as the
+ORx delay. The ILC then drives the PA output towards ``g yd(n - tau)``, where
+tau is the plant's true delay and g its gain, and the closed loop of these
+tests is scored against that signal. This is the NMSE of "Iterative Learning
+Control for RF Power Amplifier Linearization" (sections V-B and VI), which
+compares the PA output with yd once the two are synchronized.
+
+tau and g are computed from the Python mirror of the plant, never from the
+run. One period of the traffic at the drive of the test (rescaled and
+rounded as the testbench does it in the peak tests) is multiplied by
+``ILC_INIT_GAIN`` and played twice through the noiseless PA with the
+saturation of the test. tau is the delay at which the second period best
+correlates with yd, the band-limited correlation being evaluated exactly by
+DFT, and g is that correlation divided by the energy of yd
+(``align_truth.py`` in ``dv/tests/cases``).
+
+The closed-loop NMSE is taken between the PA output divided by g and the
+chain input delayed by tau, at the forward latency. The delay is applied by
+DFT over one period, which is exact because the traffic repeats every N
+samples, and the scoring fails if the chain input in its window does not
+repeat. The NMSE at zero fraction and the best integer lag are computed as
+well, and the lag must be zero. The tests that write the alignment
+registers from the ORx alone leave the group delay of the PA out of the
+loop, so their target is yd itself at the forward latency.
+
 Results
 ~~~~~~~
 
@@ -858,16 +892,17 @@ delay 90 and 105 in a window of 90 to 105,   found,          both found,
                                                              ERR_OUT_OF_WINDOW and KNOWN cleared
 averaging gain on noise alone, L = 2 to 64   0.5 dB          -0.055 dB at worst (18.11 dB at L = 64)
 (``identify_noise_gain``)
-automatic step against the model's           Q4.12 and       0.99915 against 0.99823 (fails),
-2/(Jmin + Jmax) (``identify_auto_step``)     Q3.13 steps     1.00403 against 1.00384
-closed-loop NMSE, alignment estimated,       -40 dB          -32.9 dB (fails), ACLR -65.4 dB, -55.9 dB
-40 dB ORx SNR, L = 8                                         without the PA output's 0.081-sample lag
-(``identify_align_loop40``)
-closed-loop NMSE, alignment estimated,       +3 dB           0.04 dB better than its 40 dB
-20 dB ORx SNR, L = 64, against 40 dB                         run, ACLR -64.8 dB (-32.9 dB)
-(``identify_align_loop20``)
-closed-loop NMSE, peak at full scale         -40 dB          -31.7 dB (fails), ACLR -51.9 dB, -45.7 dB
-(``identify_peak_full``)                                    without the 0.091-sample lag
+automatic step against the model's           Q4.12 and       1.00098 against 0.99980 and 0.99561
+2/(Jmin + Jmax) (``identify_auto_step``)     Q3.13 steps     against 0.99447 (both fail)
+closed-loop NMSE, alignment estimated,       -40 dB          -53.2 dB at the plant's delay of 0.0859
+40 dB ORx SNR, L = 8                                         samples, ACLR -65.4 dB (-32.9 dB at
+(``identify_align_loop40``)                                 zero fraction)
+closed-loop NMSE, alignment estimated,       +3 dB           -53.1 dB, 0.08 dB worse than its 40 dB
+20 dB ORx SNR, L = 64, against 40 dB                         run, ACLR -64.8 dB (-32.9 dB at zero
+(``identify_align_loop20``)                                 fraction)
+closed-loop NMSE, peak at full scale         -40 dB          -45.7 dB at the plant's delay of 0.0931
+(``identify_peak_full``)                                    samples, ACLR -51.9 dB (-31.7 dB at zero
+                                                            fraction)
 closed-loop NMSE, peak 20 dB below full      -40 dB          not reached, IDENTIFY ends with
 scale (``identify_peak_backoff``)                            ERR_NORM (fails)
 correlator saturation count, both peak       0               0 with the peak at full scale
@@ -929,9 +964,10 @@ the same with a PA gain of 2                within 3 dB in  commanded: -53.5, dr
 The 20 dB SNR case with L = 64 is ``identify_align_loop20``. With the
 fractional refinement over the whole capture, ``identify_clocks`` estimates
 the delay within 0.0041 samples, while ``identify_align_sweep`` still misses
-the 0.005-sample limit by up to 0.0011 samples. The closed loop of the tests
-that estimate the alignment sits near -33 dB because the PA output keeps a
-fractional lag of about 0.08 samples (see the known issues). The model aligns the
+the 0.005-sample limit by up to 0.0011 samples. At zero fraction the closed
+loop of the tests that estimate the alignment sits near -33 dB, because the
+PA output lags yd by the group delay of the PA (0.08 to 0.09 samples). At the
+plant's true delay the same runs reach -53 dB. The model aligns the
 captures with the Farrow taps of the observation unit. With its own
 least-squares filter instead, it put the candidate NMSE 0.10 dB away from
 the register in both laws (-48.98 dB against -48.88 dB for the linear law).
