@@ -865,9 +865,10 @@ chain input delayed by tau, at the forward latency. The delay is applied by
 DFT over one period, which is exact because the traffic repeats every N
 samples, and the scoring fails if the chain input in its window does not
 repeat. The NMSE at zero fraction and the best integer lag are computed as
-well, and the lag must be zero. The tests that write the alignment
-registers from the ORx alone leave the group delay of the PA out of the
-loop, so their target is yd itself at the forward latency.
+well, and the lag must be zero. In the tests that write the alignment
+registers from the ORx alone, the registers leave the group delay of the PA
+out of the loop. Their true delay is therefore the forward latency itself,
+and their target is yd.
 
 Results
 ~~~~~~~
