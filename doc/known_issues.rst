@@ -57,24 +57,13 @@ Failing tests
        whole capture to meet the accuracy above. The whole identification
        stays within the specification's 800,000 clocks (740,112 in
        ``identify_clocks``).
-   * - ``identify_align_loop40``
-     - The closed loop with the alignment estimated reaches -32.9 dB against
-       the -40 dB target. The estimated loop delay takes in the PA's own
-       group delay, so the loop learns a target that the PA output lags by
-       0.081 samples against the plant's delay without it. With that lag
-       removed the PA output is at -55.9 dB. Whether the specification's
-       "true delay" of the plant should include the PA's group delay is not
-       settled. ``identify_align_loop20`` passes its relative target (0.04 dB
-       better than this run) but sits at the same -32.9 dB.
    * - ``identify_auto_step``
-     - ``CH_ALIGN_STEP`` reads 0.99915 against the model's 2/(Jmin + Jmax) of
-       0.99823 from the same capture, outside the 0.00037 quantization
-       tolerance. The second job (1.00403 against 1.00384) is inside.
-   * - ``identify_peak_full``
-     - ``CORR_SAT_COUNT`` reads zero with the peak at full scale, but with
-       the PA saturation raised to 2.0 the closed loop reaches -31.7 dB (ACLR
-       -51.9 dB, -45.7 dB once the PA output's 0.091-sample lag is removed)
-       against -40 dB.
+     - ``CH_ALIGN_STEP`` reads 1.00098 and 0.99561 against 0.99980 and
+       0.99447 from the gain-pass arithmetic of the observation document on
+       the same captures, outside the 0.00037 quantization tolerance. The
+       observation document does not yet say whether the ratio takes y_norm
+       in Q2.16 or cut to 16 bits, nor how the quotient and the ``|c|``
+       product are rounded.
    * - ``identify_peak_backoff``
      - With the peak 20 dB below full scale IDENTIFY ends with ``ERR_NORM``
        in PHASE_SOLVE at the reset value of ``SOLVER_NORM_LIMIT``, so
@@ -190,6 +179,9 @@ Weaknesses
        period that best matches the error, because the verification capture
        overwrites REF. The check holds while the error follows x, and would
        fail on a TRACK of a well-linearized chain.
+   * - Loop gain extremes not readable
+     - Jmin and Jmax have no register, so a top-level test sees only the
+       step they give and cannot tell which extreme is off.
    * - Mutant line kept verbatim
      - ``ozk_obs_slip.sv`` assigns ``limit_msb`` and ``center_msb`` from their
        registers only so that the line of mutant M23 keeps its text.
