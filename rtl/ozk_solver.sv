@@ -134,12 +134,16 @@ module ozk_solver
 
   // column exponents and solve figures
   cfp32_t unscaled;
+  cfp32_t balanced;
 
   ozk_solver_check u_check (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_accept       (accept),
       .i_col_shift    (i_col_shift),
+      .i_slot_index   (slot.index),
+      .i_read_data    (rdata_r),
+      .o_balanced     (balanced),
       .i_result_valid (result_valid),
       .i_result_index (result_index),
       .i_result_tag   (result_tag),
@@ -233,12 +237,14 @@ module ozk_solver
   end
 
   always_ff @(posedge i_clk) begin
-    if (slot_r.valid && slot_r.hold_b) held_b_r <= rdata_r;
+    if (slot_r.hold_b) held_b_r <= slot_r.balance ? balanced : rdata_r;
   end
 
   always_comb begin
     mac_valid = slot_r.valid;
-    mac_a = slot_r.read ? rdata_r : slot_r.a_value;
+    if (slot_r.read) mac_a = rdata_r;
+    else if (slot_r.held_a) mac_a = held_b_r;
+    else mac_a = slot_r.a_value;
     case (slot_r.b_source)
       B_ONE:   mac_b = COMPLEX_ONE;
       B_RAM:   mac_b = rdata_r;
@@ -321,6 +327,10 @@ module ozk_solver
   compare_consistent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     compare_done |-> compare_greater == !(compare_less || compare_equal));
+  norm_term_after_its_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_r.held_a |-> $past(
+      slot_r.hold_b && slot_r.balance
+  ));
   no_write_while_theta_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_theta_wr_valid |-> !ram_en);
 `endif

@@ -9,6 +9,10 @@ module ozk_solver_check
     input logic                    i_accept,
     input col_shift_t [COEFFS-1:0] i_col_shift,
 
+    input  logic   [COEFF_W-1:0] i_slot_index,
+    input  cfp32_t               i_read_data,
+    output cfp32_t               o_balanced,
+
     input logic                      i_result_valid,
     input logic        [COEFF_W-1:0] i_result_index,
     input solver_tag_e               i_result_tag,
@@ -30,6 +34,18 @@ module ozk_solver_check
   assign o_unscaled = '{
           re: fp_ldexp(i_result.re, (FP_EXP_W + 1)'(shift_r[i_result_index])),
           im: fp_ldexp(i_result.im, (FP_EXP_W + 1)'(shift_r[i_result_index]))
+      };
+
+  // theta_j times 2^-s_j, exponent taken with the slot a clock ahead of its data
+  logic signed [FP_EXP_W:0] balance_shift_r;
+
+  always_ff @(posedge i_clk) begin
+    balance_shift_r <= -(FP_EXP_W + 1)'(shift_r[i_slot_index]);
+  end
+
+  assign o_balanced = '{
+          re: fp_ldexp(i_read_data.re, balance_shift_r),
+          im: fp_ldexp(i_read_data.im, balance_shift_r)
       };
 
   // condition estimate and coefficient norm, cleared at start

@@ -36,6 +36,8 @@ package ozk_solver_pkg;
     logic valid;
     logic read;
     logic hold_b;
+    logic balance;
+    logic held_a;
     b_source_e b_source;
     logic first;
     logic last;
@@ -53,6 +55,8 @@ package ozk_solver_pkg;
       valid: 1'b0,
       read: 1'b0,
       hold_b: 1'b0,
+      balance: 1'b0,
+      held_a: 1'b0,
       b_source: B_ONE,
       first: 1'b1,
       last: 1'b0,

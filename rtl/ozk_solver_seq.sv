@@ -82,6 +82,7 @@ module ozk_solver_seq
     ST_TRACK_UPDATE,
     ST_TRACK_WAIT,
     ST_NORM,
+    ST_NORM_TERM,
     ST_NORM_WAIT,
     ST_NORM_CHECK,
     ST_OUT_READ,
@@ -504,24 +505,33 @@ module ozk_solver_seq
         end
       end
 
-      // sum of |theta_j|^2 in index order
+      // sum of |theta_j * 2^-s_j|^2 in index order
       ST_NORM: begin
         if (gap_r == '0) begin
           read_request = 1'b1;
           read_addr = GRAM_RHS_BASE + GRAM_ADDR_W'(position_index);
           if (port_free) begin
-            slot_nxt.valid = 1'b1;
             slot_nxt.read = 1'b1;
-            slot_nxt.b_source = B_RAM;
-            slot_nxt.conj_b = 1'b1;
-            slot_nxt.first = position_r == '0;
-            slot_nxt.last = position_r == POSITION_W'(LAST);
-            slot_nxt.tag = TAG_NORM;
+            slot_nxt.hold_b = 1'b1;
+            slot_nxt.balance = 1'b1;
+            slot_nxt.index = position_index;
             gap_nxt = GAP_W'(FP_CMAC_ACC_GAP - 1);
-            position_nxt = position_r + 1'b1;
-            if (position_r == POSITION_W'(LAST)) state_nxt = ST_NORM_WAIT;
+            state_nxt = ST_NORM_TERM;
           end
         end
+      end
+
+      // both operands from the held balanced word
+      ST_NORM_TERM: begin
+        slot_nxt.valid = 1'b1;
+        slot_nxt.held_a = 1'b1;
+        slot_nxt.b_source = B_HELD;
+        slot_nxt.conj_b = 1'b1;
+        slot_nxt.first = position_r == '0;
+        slot_nxt.last = position_r == POSITION_W'(LAST);
+        slot_nxt.tag = TAG_NORM;
+        position_nxt = position_r + 1'b1;
+        state_nxt = position_r == POSITION_W'(LAST) ? ST_NORM_WAIT : ST_NORM;
       end
 
       ST_NORM_WAIT: begin

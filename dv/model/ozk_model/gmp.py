@@ -67,7 +67,7 @@ def solve_cholesky(gram, rhs, loading=0.0, cond_limit=np.inf, norm_limit=np.inf,
     The loading added to the diagonal is loading * trace / size. Pivots are the
     diagonal of the factor, the condition estimate is (max/min pivot)^2.
     scale holds per-column factors already applied to the basis, removed at
-    the end."""
+    the end. The norm is taken before that, in the scaled basis."""
     gram = np.array(gram, np.complex128)
     rhs = np.array(rhs, np.complex128)
     count = gram.shape[0]
@@ -90,9 +90,9 @@ def solve_cholesky(gram, rhs, loading=0.0, cond_limit=np.inf, norm_limit=np.inf,
     theta = np.zeros(count, np.complex128)
     for i in reversed(range(count)):
         theta[i] = (forward[i] - np.sum(np.conj(factor[i + 1:, i]) * theta[i + 1:])) / factor[i, i]
+    norm = float(np.sum(np.abs(theta) ** 2))
     if scale is not None:
         theta = theta * np.asarray(scale)
-    norm = float(np.sum(np.abs(theta) ** 2))
     if condition > cond_limit:
         return Solution(theta, False, "condition", pivots, condition, norm)
     if norm > norm_limit:

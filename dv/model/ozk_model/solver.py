@@ -92,9 +92,12 @@ def solve(store, cfg, shifts, mode, theta_live):
             base = fp.cmac(ZERO, ONE, theta_live[j])
             theta[j] = fp.cmac(theta[j], real(mu), base)
 
+    # norm in the balanced basis, each word brought back by 2^-s_j
     norm = ZERO
     for j in range(N):
-        norm = fp.cmac(theta[j], theta[j], ZERO if j == 0 else norm, conj_b=True)
+        balanced = fp.complex_f32(fp.ldexp(F32(theta[j].real), -shifts[j]),
+                                  fp.ldexp(F32(theta[j].imag), -shifts[j]))
+        norm = fp.cmac(balanced, balanced, ZERO if j == 0 else norm, conj_b=True)
     norm = F32(norm.real)
     if norm > norm_limit:
         return ERR_NORM, cond, norm, None
@@ -126,10 +129,10 @@ def signal(rng, samples, narrowband, rms):
 def gram(rng, narrowband=False, rms=0.3, samples=4096, noise=1e-4, peak_db=None, balanced=False):
     """Gram matrix and right-hand side of a GMP fit, with per-column power-of-two scaling.
 
-    The exponents equalize the column norms, or with peak_db set the signal peak
-    is placed peak_db below full scale and the correlator's peak rule gives them.
-    With balanced set, each true coefficient is multiplied by 2^s_j, so that every
-    column contributes to the target at this drive."""
+    The correlator's peak rule gives the exponents. With peak_db set the signal
+    peak is first placed peak_db below full scale. With balanced set, each true
+    coefficient is multiplied by 2^s_j, so that every column contributes to the
+    target at this drive."""
     x = signal(rng, samples, narrowband, rms)
     if peak_db is not None:
         x = x * 10 ** (peak_db / 20) / np.max(np.abs(x))
@@ -140,12 +143,8 @@ def gram(rng, narrowband=False, rms=0.3, samples=4096, noise=1e-4, peak_db=None,
         sample = x[start - delay:start - delay + samples]
         amplitude = np.abs(x[start - delay - lag:start - delay - lag + samples])
         h[:, j] = sample * amplitude ** (2 * power)
-    if peak_db is None:
-        norms = np.linalg.norm(h, axis=0)
-        shifts = np.clip(-np.round(np.log2(norms)), -32, 31).astype(int)
-    else:
-        table = corr.power_shifts(int(np.ceil(np.max(np.abs(x)) * 32768)))
-        shifts = np.array([table[power] for _, _, _, power in columns])
+    table = corr.power_shifts(int(np.ceil(np.max(np.abs(x)) * 32768)))
+    shifts = np.array([table[power] for _, _, _, power in columns])
     theta_true = (rng.standard_normal(N) + 1j * rng.standard_normal(N)) * 0.05
     theta_true[0] = 1.0
     if balanced:

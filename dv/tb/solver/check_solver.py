@@ -12,7 +12,7 @@ UNIT_ROUNDOFF = 2.0 ** -24
 # schedule states in declaration order, grouped into reported phases
 PHASES = [("idle", 1), ("trace and loading", 3), ("factorization", 6), ("condition", 2),
           ("forward substitution", 3), ("back substitution", 3), ("tracking update", 3),
-          ("norm", 3), ("theta output", 2), ("done or fail", 2)]
+          ("norm", 4), ("theta output", 2), ("done or fail", 2)]
 
 
 def main():

@@ -26,25 +26,26 @@ def hermitian_indefinite(rng):
 def build_cases(rng):
     cases = []
 
-    def add(name, a, b, shifts, cfg=DEFAULT, mode=0, kind="check", h=None, target=None):
+    def add(name, a, b, shifts, cfg=DEFAULT, mode=0, kind="check", h=None, target=None, expect=None):
         cases.append(dict(name=name, store=ref.pack(a, b), shifts=[int(s) for s in shifts],
-                          cfg=cfg, mode=mode, kind=kind, h=h, target=target))
+                          cfg=cfg, mode=mode, kind=kind, h=h, target=target, expect=expect))
 
     a, b, shifts, h, target = ref.gram(rng)
     add("random", a, b, shifts, h=h, target=target)
     add("random_track", a, b, shifts, mode=1, h=h, target=target)
-    a, b, shifts, h, target = ref.gram(rng, rms=0.7)
-    add("random_hot", a, b, shifts, cfg=(F32(1.0e-3), DEFAULT[1], DEFAULT[2], DEFAULT[3]),
+    a, b, shifts, h, target = ref.gram(rng, peak_db=0.0)
+    add("random_full", a, b, shifts, cfg=(F32(1.0e-3), DEFAULT[1], DEFAULT[2], DEFAULT[3]),
         h=h, target=target)
     a, b, shifts, h, target = ref.gram(rng, narrowband=True)
     add("narrowband", a, b, shifts, cfg=(DEFAULT[0], F32(1.0e12), DEFAULT[2], DEFAULT[3]),
         kind="report", h=h, target=target)
     add("narrowband_limit", a, b, shifts, cfg=(DEFAULT[0], F32(1.0e5), DEFAULT[2], DEFAULT[3]),
-        kind="report", h=h, target=target)
+        kind="report", h=h, target=target, expect=ref.ERR_CONDITION)
     a, b, shifts, h, target = ref.gram(rng, rms=0.03)
-    add("low_drive", a, b, shifts, kind="report", h=h, target=target)
+    add("low_drive", a, b, shifts, h=h, target=target, expect=ref.ERR_NONE)
     a, b, shifts, h, target = ref.gram(rng)
-    add("norm_limit", a, b, shifts, cfg=(DEFAULT[0], DEFAULT[1], F32(1.0e-3), DEFAULT[3]))
+    add("norm_limit", a, b, shifts, cfg=(DEFAULT[0], DEFAULT[1], F32(1.0e-3), DEFAULT[3]),
+        expect=ref.ERR_NORM)
     a, b = hermitian_indefinite(rng)
     add("indefinite", a, b, [0] * ref.N, cfg=(F32(0.0), DEFAULT[1], DEFAULT[2], DEFAULT[3]))
     a, b, shifts, h, target = ref.gram(rng)
@@ -57,14 +58,20 @@ def build_cases(rng):
     b[9] = b[8]
     add("duplicate_loaded", a, b, shifts, cfg=(F32(1.0e-4), F32(1.0e9), DEFAULT[2], DEFAULT[3]),
         kind="loaded")
-    # exponents from the correlator's peak rule, up to 74 at 30 dB below full scale
+    # exponents up to 74 at 30 dB below full scale
     a, b, shifts, h, target = ref.gram(rng, peak_db=-1.0)
     add("peak_rule", a, b, shifts, h=h, target=target)
     a, b, shifts, h, target = ref.gram(rng, peak_db=-30.0, noise=1e-6, balanced=True)
-    add("peak_rule_balanced", a, b, shifts, cfg=(DEFAULT[0], DEFAULT[1], F32(1.0e30), DEFAULT[3]),
-        h=h, target=target)
+    add("peak_rule_balanced", a, b, shifts, h=h, target=target, expect=ref.ERR_NONE)
     a, b, shifts, h, target = ref.gram(rng, peak_db=-30.0, noise=3e-6)
-    add("peak_rule_30db", a, b, shifts, kind="report", h=h, target=target)
+    add("peak_rule_30db", a, b, shifts, kind="report", h=h, target=target, expect=ref.ERR_NONE)
+    a, b, shifts, h, target = ref.gram(rng, peak_db=-20.0, noise=1e-5)
+    add("peak_rule_20db", a, b, shifts, h=h, target=target, expect=ref.ERR_NONE)
+    # noise fitted along the weak directions of a narrowband basis, at full drive and backed off
+    for peak_db in (-1.0, -20.0):
+        a, b, shifts, h, target = ref.gram(rng, narrowband=True, peak_db=peak_db, noise=0.1)
+        add(f"blown_up_{-peak_db:.0f}db", a, b, shifts, cfg=(DEFAULT[0], F32(1.0e12), DEFAULT[2], DEFAULT[3]),
+            kind="report", h=h, target=target, expect=ref.ERR_NORM)
     return cases
 
 
@@ -82,6 +89,8 @@ def main():
                       for _ in range(ref.N)]
         err, cond, norm, theta = ref.solve(case["store"], case["cfg"], case["shifts"],
                                            case["mode"], theta_live)
+        if case["expect"] is not None and err != case["expect"]:
+            sys.exit(f"case {case['name']}: the model gives code {err}, the case needs {case['expect']}")
         loading, cond_limit, norm_limit, mu = case["cfg"]
         words = [(case["mode"] << 32) | err,
                  (fp.bits(loading) << 32) | fp.bits(cond_limit),
