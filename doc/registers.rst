@@ -364,15 +364,15 @@ Global registers
      - 31:0
      - LIMIT
      - RW
-     - 0x49742400
-     - FP32 in the units of the pivot-ratio estimate, default 1.0e6.
+     - 0x4A095440
+     - FP32 in the units of the pivot-ratio estimate, default 2.25e6.
    * - 0x0078
      - SOLVER_NORM_LIMIT
      - 31:0
      - LIMIT
      - RW
      - 0x42800000
-     - FP32, default 64.0.
+     - FP32, limit of the norm in the balanced basis, default 64.0.
    * - 0x007C
      - TRACK_MU
      - 31:0

@@ -68,9 +68,9 @@ reg(G,0x06C,"CAP_SEARCH_WINDOW","Delay search window of the alignment estimate."
 reg(G,0x070,"SOLVER_LOADING","Diagonal loading of the solver.",[
  (31,0,"LOADING","RW","0x358637BD","FP32, default 1.0e-6.")])
 reg(G,0x074,"SOLVER_COND_LIMIT","Condition limit of the solver.",[
- (31,0,"LIMIT","RW","0x49742400","FP32 in the units of the pivot-ratio estimate, default 1.0e6.")])
+ (31,0,"LIMIT","RW","0x4A095440","FP32 in the units of the pivot-ratio estimate, default 2.25e6.")])
 reg(G,0x078,"SOLVER_NORM_LIMIT","Coefficient norm limit of the solver.",[
- (31,0,"LIMIT","RW","0x42800000","FP32, default 64.0.")])
+ (31,0,"LIMIT","RW","0x42800000","FP32, limit of the norm in the balanced basis, default 64.0.")])
 reg(G,0x07C,"TRACK_MU","Tracking step.",[
  (31,0,"MU","RW","0x3F000000","FP32, default 0.5.")])
 reg(G,0x080,"MARGIN","Commit margin.",[

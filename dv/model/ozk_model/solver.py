@@ -116,9 +116,11 @@ def default_basis():
     return columns[:N]
 
 
-def signal(rng, samples, narrowband, rms):
+def signal(rng, samples, narrowband, rms, tone=False):
     x = rng.standard_normal(samples + 64) + 1j * rng.standard_normal(samples + 64)
-    if narrowband:
+    if tone:
+        x = np.exp(2j * np.pi * 0.0123 * np.arange(samples + 64))
+    elif narrowband:
         spectrum = np.fft.fft(x)
         keep = max(2, int(0.01 * len(x)))
         spectrum[keep:-keep] = 0
@@ -126,14 +128,15 @@ def signal(rng, samples, narrowband, rms):
     return rms * x / np.sqrt(np.mean(np.abs(x) ** 2))
 
 
-def gram(rng, narrowband=False, rms=0.3, samples=4096, noise=1e-4, peak_db=None, balanced=False):
+def gram(rng, narrowband=False, rms=0.3, samples=4096, noise=1e-4, peak_db=None, balanced=False,
+         tone=False):
     """Gram matrix and right-hand side of a GMP fit, with per-column power-of-two scaling.
 
     The correlator's peak rule gives the exponents. With peak_db set the signal
     peak is first placed peak_db below full scale. With balanced set, each true
     coefficient is multiplied by 2^s_j, so that every column contributes to the
     target at this drive."""
-    x = signal(rng, samples, narrowband, rms)
+    x = signal(rng, samples, narrowband, rms, tone)
     if peak_db is not None:
         x = x * 10 ** (peak_db / 20) / np.max(np.abs(x))
     columns = default_basis()

@@ -12,7 +12,7 @@ from ozk_model import fp32 as fp  # noqa: E402
 from ozk_model import solver as ref  # noqa: E402
 
 F32 = np.float32
-DEFAULT = (F32(1.0e-6), F32(1.0e6), F32(64.0), F32(0.5))
+DEFAULT = (F32(1.0e-6), F32(2.25e6), F32(64.0), F32(0.5))
 
 
 def hermitian_indefinite(rng):
@@ -67,6 +67,8 @@ def build_cases(rng):
     add("peak_rule_30db", a, b, shifts, kind="report", h=h, target=target, expect=ref.ERR_NONE)
     a, b, shifts, h, target = ref.gram(rng, peak_db=-20.0, noise=1e-5)
     add("peak_rule_20db", a, b, shifts, h=h, target=target, expect=ref.ERR_NONE)
+    a, b, shifts, h, target = ref.gram(rng, tone=True, peak_db=-1.0)
+    add("tone", a, b, shifts, kind="report", h=h, target=target)
     # noise fitted along the weak directions of a narrowband basis, at full drive and backed off
     for peak_db in (-1.0, -20.0):
         a, b, shifts, h, target = ref.gram(rng, narrowband=True, peak_db=peak_db, noise=0.1)
