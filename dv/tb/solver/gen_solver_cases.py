@@ -58,7 +58,7 @@ def build_cases(rng):
     b[9] = b[8]
     add("duplicate_loaded", a, b, shifts, cfg=(F32(1.0e-4), F32(1.0e9), DEFAULT[2], DEFAULT[3]),
         kind="loaded")
-    # exponents up to 74 at 30 dB below full scale
+    # exponents up to 44 at 30 dB below full scale
     a, b, shifts, h, target = ref.gram(rng, peak_db=-1.0)
     add("peak_rule", a, b, shifts, h=h, target=target)
     a, b, shifts, h, target = ref.gram(rng, peak_db=-30.0, noise=1e-6, balanced=True)
