@@ -472,9 +472,10 @@ not been timed yet.
      - before the latest changes
    * - ``solver``
      - ``ozk_solver``
-     - 60,567
-     - +1,640.1 ps
-     - ``u_rsqrt.start_r`` to the first multiplier stage of ``u_rsqrt.u_mul``
+     - 61,445
+     - +1,724.1 ps
+     - ``u_mul_rr.s1_a_man`` to ``u_mul_ri.s2_high`` in the multipliers of
+       ``u_cmac``
      - present
    * - ``lut_gen``
      - ``ozk_lut_gen``
