@@ -37,6 +37,6 @@ solver-stores: $(SOLVER_STORES_TB)
 	  rm -rf $(SOLVER_STORES_DIR)/$$name && mkdir -p $(SOLVER_STORES_DIR)/$$name; \
 	  (cd $(SOLVER_STORES_DIR)/$$name && $(abspath $(SOLVER_STORES_TB)) +TEST=$$test +NAME=$$name \
 	    +CASES=$(abspath $(IDENTIFY_CASES)) +MAX_CYCLES=$$cycles $(IDENTIFY_RUN_FLAGS) > sim.log 2>&1); \
-	  grep -E '^(PASS|FAIL)' $(SOLVER_STORES_DIR)/$$name/sim.log || echo "$$name: no verdict"; \
+	  grep -E '^(PASS|FAIL|DONE)' $(SOLVER_STORES_DIR)/$$name/sim.log || echo "$$name: no verdict"; \
 	done
 	$(PYTHON) dv/tb/solver/solver_stores.py $(foreach run,$(SOLVER_STORES_RUNS),$(SOLVER_STORES_DIR)/$(word 2,$(subst :, ,$(run))))

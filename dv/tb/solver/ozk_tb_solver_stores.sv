@@ -23,6 +23,7 @@ module ozk_tb_solver_stores
 
   // copy of the store as the correlator wrote it
   logic [$bits(cfp32_t)-1:0] store[GRAM_DEPTH];
+  col_shift_t shift;
   int solves = 0;
   int fd = 0;
 
@@ -38,7 +39,8 @@ module ozk_tb_solver_stores
       solves++;
       $fwrite(fd, "mode %0d\ncfg %032x\n", i_mode, i_cfg);
       for (int j = 0; j < COEFFS; j++) begin
-        $fwrite(fd, "shift %0d %0d\n", j, $signed(i_col_shift[COL_SHIFT_W*j+:COL_SHIFT_W]));
+        shift = i_col_shift[COL_SHIFT_W*j+:COL_SHIFT_W];
+        $fwrite(fd, "shift %0d %0d\n", j, shift);
       end
       for (int address = 0; address < GRAM_DEPTH; address++) begin
         $fwrite(fd, "store %0d %016x\n", address, store[address]);

@@ -40,7 +40,10 @@ def read_solve(path):
             word = int(fields[1], 16)
             solve["cfg"] = tuple(fp.from_bits((word >> (96 - 32 * k)) & 0xFFFFFFFF) for k in range(4))
         elif fields[0] == "shift":
-            solve["shifts"][int(fields[1])] = int(fields[2])
+            shift = int(fields[2])
+            if not -128 <= shift <= 127:
+                raise ValueError(f"{path}: exponent {shift} of coefficient {fields[1]} is not an 8-bit value")
+            solve["shifts"][int(fields[1])] = shift
         elif fields[0] == "store":
             solve["store"][int(fields[1])] = complex_word(int(fields[2], 16))
         elif fields[0] == "live":
