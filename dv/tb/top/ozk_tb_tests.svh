@@ -119,4 +119,7 @@
 `OZK_TB_TEST("track_drift", test_track_drift(1.0))
 `OZK_TB_TEST("track_drift_gain2", test_track_drift(2.0))
 
+`include "ozk_tb_test_track_snr.svh"
+`OZK_TB_TEST("track_drift_snr40", test_track_snr(40.0))
+
 `endif
