@@ -70,6 +70,9 @@
 `include "ozk_tb_test_reidentify_baseline.svh"
 `OZK_TB_TEST("reidentify_baseline", test_reidentify_baseline())
 
+`include "ozk_tb_test_modes.svh"
+`OZK_TB_TEST("modes", test_modes())
+
 `include "ozk_tb_test_monitor_delay.svh"
 `OZK_TB_TEST("monitor_delay", test_monitor_delay())
 
