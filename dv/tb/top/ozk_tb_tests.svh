@@ -125,4 +125,7 @@
 `include "ozk_tb_test_track_snr.svh"
 `OZK_TB_TEST("track_drift_snr40", test_track_snr(40.0))
 
+`include "ozk_tb_test_track_timeout.svh"
+`OZK_TB_TEST("track_timeout", test_track_timeout())
+
 `endif
