@@ -43,13 +43,13 @@ First review
        gavg = 2 and mu = 1
      - medium
      - The tracking pass writes gamma times e
-     - ``make test-ilc_unit`` (tracking pass writes gamma times e), ``make test-track_drift`` and ``make test-track_drift_gain2`` (drift restored with mu = 1 at 60 dB ORx SNR)
+     - ``make test-ilc_unit`` (tracking pass writes gamma times e), ``make test-track_drift`` and ``make test-track_drift_gain2`` (drift restored with mu = 1 at 60 dB ORx SNR), ``make test-track_drift_snr40`` (the same at 40 dB ORx SNR, fails), ``make test-track_gain_model`` (in the model only the PA gain of 2 refuses a pass that writes e alone)
    * - Rollback waits forever for a slot strobe on a stopped carrier
      - high
      - Strobe timeout applies an armed change at the next pair, ABORT
        withdraws an unflipped trial, return to traffic after the rollback
        acknowledge
-     - ``make test-actuator_swap`` (strobe timeouts), ``make formal`` (select controller), ``make test-identify_abort_phases`` (ABORT of a tracking trial with strobes stopped)
+     - ``make test-actuator_swap`` (strobe timeouts), ``make formal`` (select controller), ``make test-identify_abort_phases`` (ABORT of a tracking trial with strobes stopped), ``make test-track_timeout`` (tracking trial and rollback with strobes stopped, both applied by the timeout)
    * - A one-sample delay step between baseline and verification lets a
        candidate commit against a falsely bad baseline
      - high
@@ -62,7 +62,7 @@ First review
      - Per-pair tag carries bypass, bank 0 or bank 1, banks are empty,
        loaded or committed, enable needs a committed bank, a datapath
        configuration write empties both banks
-     - ``make test-actuator_bank`` (enable refused without a committed bank, configuration write empties both banks), ``make test-identify_selection`` at the top level
+     - ``make test-actuator_bank`` (enable refused without a committed bank, configuration write empties both banks), ``make test-identify_selection`` at the top level, ``make test-identify_modes`` (enable refused after reset, an APB load, a discard, a rollback and a configuration write, every DAC pair bit-exact through swaps and source switches)
    * - Divergence acted on one iteration late, so every step between 2/J and
        4/J aborted
      - medium
@@ -97,7 +97,7 @@ First review
    * - A limit write left one output pair checked against the old value
      - low
      - The limit in force is the one at the guard stage
-     - ``make test-top_peak_limit``, ``make test-formal_sva``, peak-limit proof not closed
+     - ``make test-top_peak_limit``, ``make test-identify_modes`` (limit lowered in traffic with DPD live and in playback, at the documented stages), ``make test-formal_sva``, peak-limit proof not closed
    * - Pivot-ratio condition estimate runs about 700 times below the true
        condition number
      - low

@@ -833,6 +833,17 @@ track_drift            IDENTIFY as in identify_linear but at 60 dB ORx SNR, then
 track_drift_gain2      track_drift with a PA gain of 2 (gamma = 1/Jmax scaled with it), where
                        the loop gain is near 2 and a tracking pass that wrote e instead of
                        gamma times e would not shrink the error.
+track_drift_snr40      track_drift at 40 dB ORx SNR, the observation SNR of the closed-loop
+                       target, with the same identification, drift, rounds and limits.
+identify_modes         Selection and source changes with every DAC pair scored against the
+                       bit-exact actuator model, described under "Mode changes" below.
+track_timeout          IDENTIFY to a commit (L = 1, K = 2), then TRACK with ``MARGIN`` =
+                       0xFFFF and ``STROBE_TIMEOUT`` = 20,000, with the slot strobes stopped
+                       once PHASE_SOLVE is seen. The trial flip and the rollback can then only
+                       be applied by the timeout. The job must end with ERR_NOT_BETTER,
+                       JOB_ERROR and one ERR_NOT_BETTER entry in PHASE_DECIDE,
+                       ``CH_TIMEOUT_COUNT`` must move by 2, and the live selection, bank
+                       states, owners, theta and one traffic period must be as before.
 =====================  ========================================================================
 
 Results
@@ -924,6 +935,10 @@ with mu = 1 (``track_drift``)               4 rounds        -41.0, -50.6, -58.3 
 the same with a PA gain of 2                within 3 dB in  commanded: -53.5, drift -30.8, rounds
 (``track_drift_gain2``)                     4 rounds        -42.4, -53.4 dB. Timer: drift -30.4,
                                                             rounds -41.3, -51.4 dB
+the same at 40 dB ORx SNR                   within 3 dB in  commanded: -56.8, drift -30.9, rounds
+(``track_drift_snr40``)                     4 rounds        -40.8, -49.7, -49.7, -49.7 dB (fails).
+                                                            Timer: drift -30.3, rounds -39.7,
+                                                            -49.0, -49.0, -49.0 dB
 ==========================================  ==============  =========================================
 
 The 20 dB SNR case with L = 64 is ``identify_align_loop20``. With the
@@ -935,6 +950,37 @@ fractional lag of about 0.08 samples (see the known issues). The model aligns th
 captures with the Farrow taps of the observation unit. With its own
 least-squares filter instead, it put the candidate NMSE 0.10 dB away from
 the register in both laws (-48.98 dB against -48.88 dB for the linear law).
+
+At 40 dB ORx SNR the first two rounds of each drift commit and the next two
+end with ERR_NOT_BETTER, so the closed loop stays near -49.5 dB, better than
+the -40 dB target but short of the 3 dB that ``track_drift`` allows. Once the
+live set is near -50 dB, the NMSE of a single live verification capture is
+set by the ORx noise for both sets, and the candidate cannot beat the live
+set by the 1 dB margin.
+
+``make test-track_gain_model`` repeats the drift of ``track_drift`` in the
+reference model (ILC, GMP fit, the PA of the plant, one live shot per
+verification and the commit rule with a 1 dB margin), once with the
+tracking pass writing gamma times e and once with e alone. The results
+below decide which test would catch a tracking pass that leaves out the loop
+gain. With a PA gain of 1 the loop gain of the linearized PA is close to 1,
+so e alone converges as fast as gamma times e and ``track_drift`` would pass
+such a fault. With a PA gain of 2 every round of e alone overshoots and is
+rolled back, so ``track_drift_gain2`` catches it. The script fails if either
+of these conclusions changes.
+
+====================  ==========  ========================  ====================================
+PA gain, ORx SNR      Pass        Closed loop (dB)          Rounds (dB) and the track_drift rule
+====================  ==========  ========================  ====================================
+1, 60 dB              gamma e     -61.1, drift -30.9        -41.1, -50.9, -58.9, passes
+1, 60 dB              e           -61.1, drift -30.9        -45.4, -58.8, passes
+1, 40 dB              gamma e     -60.9, drift -30.9        -41.0, then -50.5 three times, fails
+1, 40 dB              e           -60.9, drift -30.9        -44.9, then -55.7 three times, fails
+2, 60 dB              gamma e     -67.0, drift -30.9        -42.7, -53.9, -63.4, -67.9, passes
+2, 60 dB              e           -67.0, drift -30.9        -30.9 four times, fails
+2, 40 dB              gamma e     -66.9, drift -30.9        -42.6, then -53.2 three times, fails
+2, 40 dB              e           -66.9, drift -30.9        -30.9 four times, fails
+====================  ==========  ========================  ====================================
 
 ``identify_slip`` checks that the verification capture that fails on the
 slip is logged with PHASE_VERIFY, in which it ran. ``identify_abort_phases`` passes in all 31 phases. The two
@@ -1052,3 +1098,129 @@ Test                              Expected                             Measured
 The figures are from ``make test-identify_<name>`` of each test. Both
 failures are features not yet built, and both tests are listed as known
 failures.
+
+Mode changes
+------------
+
+Changes of selection and of source at the top level are covered by the
+tests in the table below. ``identify_modes`` runs on the identification
+setup with N = 2,048, L = 1 and K = 1. It writes a fixed set into the shadow
+bank through the LUT window (on branch 0 a gain rising from 1.0 to 1.25 with
+up to 0.15 rad of phase at full scale, on the other branches constants of at
+most 0.02) and then runs these steps:
+
+#. An enable right after reset, after the APB load and after
+   ``CH_CTRL.DISCARD``.
+#. VERIFY of the load with ``MARGIN`` = 0xFFFF, which must roll back to
+   bypass, with the limit lowered to 7,000 when PHASE_VERIFY is seen, then an
+   enable.
+#. VERIFY of the load with ``MARGIN`` = 0, which must commit bank 0.
+#. The limit lowered to 6,000 in traffic for 300 clocks, then DPD disabled
+   and enabled.
+#. IDENTIFY from the live bank with ``MARGIN`` = 0xFFFF, which must roll
+   back to bank 0, with the limit at 13,000 from PHASE_CAPTURE to
+   PHASE_UPDATE while u1 plays in bypass.
+#. DPD disabled, then a write of ``CH_BRANCH_CFG`` with the value it holds,
+   then an enable.
+
+Each refused enable must answer ``PSLVERR``, log one ``ERR_NO_COMMITTED``
+entry in PHASE_IDLE, leave ``CH_CTRL.DPD_EN`` at 0 and the chain in bypass
+with nothing armed or held. Bank states and owners are checked after every
+step against the bank manager description.
+
+``score_modes.py`` then rebuilds the actuator input of every traced clock. A
+clock carries traffic where the DAC pair ``ACT_LATENCY`` clocks later equals
+the model output of that clock's traffic pair, and playback where it equals a
+playback pair of the running job in bypass or, for yd, its steady-state
+output through a bank. yd is the traffic period rotated to REF sample 0,
+which the test reads during each job, u1 follows from yd by the init pass
+rule of the ILC document, and u2 is read from PLAY1 after the job. A clock
+whose output matches none of these (a limited pair, or a bank output whose
+tap line still holds the other source) takes the candidate that makes the
+outputs from it on match. The model then runs on that input with both banks
+loaded and the limit register sampled 20 and 25 clocks after each pair
+entered, under bypass, bank 0 and bank 1. The checks are:
+
+* every valid DAC pair equals the model under one selection at exactly
+  ``ACT_LATENCY``, and no pair has lanes of two selections,
+* traffic pairs leave with the valid bit they entered with,
+* the selection changes only at a frame strobe (a valid slot strobe in
+  traffic, the first pair of a repetition in playback), in the order
+  bypass, bank 0, bypass, bank 0, bypass, bank 0, bypass, bank 0, bank 1,
+  bank 0, bypass,
+* no output sample exceeds the limit held at the guard stage, the lowered
+  limits act on traffic and on playback pairs, and ``CH_GUARD_COUNT`` equals
+  the model's count of guard clamps, which must not be zero,
+* PLAY0 equals the init pass rule applied to yd, and the candidate LUT read
+  through the window equals the LUT generator applied to the candidate theta.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Case
+     - Test
+     - Checked
+   * - DPD enable and disable in traffic
+     - ``identify_modes``, ``identify_swap_strobe``
+     - Every pair bit-exact under one selection at 28 clocks, flips at slot
+       strobes (``identify_modes``). Writes from 8 clocks before to 8 after a
+       strobe, flips at strobes, one arm latency, pairs classed only as
+       bypass or not bypass (``identify_swap_strobe``).
+   * - Enable refused without a committed bank
+     - ``identify_modes``, ``top_regs``, ``actuator_bank``
+     - After reset, after an APB load, after a discard, after a rolled-back
+       VERIFY and after a configuration write: ``PSLVERR``, the log entry,
+       ``CH_CTRL.DPD_EN``, no arm, traffic in bypass bit-exact.
+   * - Datapath configuration write empties both banks
+     - ``identify_modes``, ``actuator_bank``
+     - Bank states, owners and theta-valid flags, the enable after it
+       refused, traffic bit-exact through the write.
+   * - Source switch with pairs in flight
+     - ``identify_modes``, ``identify_selection``
+     - VERIFY from bypass (rollback and commit) and IDENTIFY from a live
+       bank, with trial and rollback in playback. Every pair bit-exact,
+       including those whose tap line holds both sources
+       (``identify_modes``). The first IDENTIFY after reset, with 8 pairs of
+       neither kind allowed at the return to traffic (``identify_selection``).
+   * - Peak limit lowered in traffic
+     - ``top_peak_limit``, ``identify_modes``
+     - In bypass with every placement of limiter and guard tried
+       (``top_peak_limit``). With DPD live, at the documented clocks 20 and
+       25, with the guard count (``identify_modes``).
+   * - Peak limit lowered in playback
+     - ``identify_modes``
+     - yd through the candidate bank in VERIFY and u1 in bypass in IDENTIFY,
+       at the documented clocks, with the guard count.
+   * - ABORT of a tracking trial with slot strobes stopped
+     - ``identify_abort_phases``, ``track_timeout``
+     - Strobes stopped from PHASE_SOLVE and ABORT in PHASE_TRIAL before the
+       flip, and strobes stopped and ABORT in PHASE_VERIFY after it, where
+       ``CH_TIMEOUT_COUNT`` must move. ERR_ABORTED, JOB_ERROR, one log
+       entry, T within 256 + W + R with ``STROBE_TIMEOUT`` of 20,000, and
+       the live selection, bank states, owners, theta and one traffic period
+       as before (``identify_abort_phases``). A TRACK that rolls back by
+       itself with the strobes stopped, so that both flips wait for the
+       timeout (``track_timeout``).
+
+================================  =========================================================
+Test                              Measured
+================================  =========================================================
+``identify_modes``                74,292 valid DAC pairs equal to the model under one
+                                  selection, none mixed. 10 flips, each at a frame strobe,
+                                  in the expected order. 179 traffic and 3,326 playback
+                                  pairs limited, no sample above the limit at the guard,
+                                  ``CH_GUARD_COUNT`` 11 as the model. PLAY0 equal to the init
+                                  pass rule, 768 of 768 candidate nodes equal to the LUT
+                                  generator. Jobs ended ERR_NOT_BETTER, ERR_NONE and
+                                  ERR_NOT_BETTER.
+``track_timeout``                 ERR_NOT_BETTER, ``CH_TIMEOUT_COUNT`` moved by 2, the job
+                                  ended 58,341 clocks after the strobes stopped, live set kept
+================================  =========================================================
+
+The DAC output of the chain carries 10 to 12 invalid pairs at every start of
+the playback (the break before the first playback pair), and none at the
+return to traffic. ``identify_modes`` cannot see the latency of playback
+pairs at the ports, because the playback index is read off the output
+itself. Their latency is covered by the loop delay that the identification
+tests find.

@@ -1,8 +1,5 @@
 #!/usr/bin/env python3
-"""Scores identify_modes: every DAC pair of the run against the bit-exact
-actuator model, with the actuator input rebuilt from the chain traffic and
-the playback signals, and the selection and limit changes against their
-rules."""
+"""Scores identify_modes against the bit-exact actuator model."""
 import os
 import sys
 
