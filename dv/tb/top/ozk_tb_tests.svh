@@ -70,6 +70,9 @@
 `include "ozk_tb_test_reidentify_baseline.svh"
 `OZK_TB_TEST("reidentify_baseline", test_reidentify_baseline())
 
+`include "ozk_tb_test_modes.svh"
+`OZK_TB_TEST("modes", test_modes())
+
 `include "ozk_tb_test_monitor_delay.svh"
 `OZK_TB_TEST("monitor_delay", test_monitor_delay())
 
@@ -118,5 +121,11 @@
 `include "ozk_tb_test_track_drift.svh"
 `OZK_TB_TEST("track_drift", test_track_drift(1.0))
 `OZK_TB_TEST("track_drift_gain2", test_track_drift(2.0))
+
+`include "ozk_tb_test_track_snr.svh"
+`OZK_TB_TEST("track_drift_snr40", test_track_snr(40.0))
+
+`include "ozk_tb_test_track_timeout.svh"
+`OZK_TB_TEST("track_timeout", test_track_timeout())
 
 `endif
