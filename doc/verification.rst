@@ -96,7 +96,7 @@ basis                ``x(n - m_k) |x(n - m_k - g_k)|^(2p)`` for every enabled
                      ``coeff_map_t`` entry, circular over the capture
 solve_cholesky       loading ``lambda trace / 32``, pivots on the diagonal of the
                      factor, condition estimate ``(max pivot / min pivot)^2``,
-                     ``||theta||^2`` limit, column scale removed at the end
+                     norm limit in the scaled basis, column scale removed at the end
 lut_float64          ``LUT_k(r) = sum_p c_kp r^(2p)`` at ``r = i/64``, rounded to
                      nearest even, saturated to Q3.13 and counted
 lut_fp32             the same by Horner's rule in FP32, with or without a fused

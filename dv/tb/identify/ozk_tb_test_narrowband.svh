@@ -40,7 +40,7 @@
 
     // solver limits at their reset values, against which the model decided
     reg_write(REG_SOLVER_LOADING, 32'h3586_37BD);
-    reg_write(REG_SOLVER_COND_LIMIT, 32'h4974_2400);
+    reg_write(REG_SOLVER_COND_LIMIT, 32'h4A09_5440);
 
     // Lags 0 and 1 of a tone correlate equally, so the slip check could only
     // decide on noise. A coherence above 1.0 keeps it out of this test.

@@ -8,7 +8,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 
-from ozk_model import adapt, conditioning, gmp, plant, waveform  # noqa: E402
+from ozk_model import adapt, conditioning, corr, gmp, plant, waveform  # noqa: E402
 
 SAMPLE_RATE = 614.4e6
 SAMPLES = 2048
@@ -19,7 +19,7 @@ BRANCHES = 12
 
 # SOLVER_LOADING and SOLVER_COND_LIMIT at their reset values
 LOADING = 1.0e-6
-COND_LIMIT = 1.0e6
+COND_LIMIT = 2.25e6
 
 
 def coeff_map():
@@ -55,7 +55,11 @@ def main():
 
     delay = [k % 4 for k in range(BRANCHES)]
     lag = [k // 4 for k in range(BRANCHES)]
-    gram = conditioning.gram_matrix(yd, delay, lag, coeff_map())
+    # column exponents from the reference peak, as the correlator takes them
+    table = corr.power_shifts(corr.reference_peak(i, q))
+    entries = coeff_map()
+    shifts = [table[entry.power] for entry in entries]
+    gram = conditioning.gram_matrix(yd, delay, lag, entries, shifts)
     estimate = conditioning.condition_estimate(gram, LOADING)
     outcome = "fail" if estimate > COND_LIMIT else "pass"
 
