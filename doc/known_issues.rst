@@ -70,6 +70,13 @@ Failing tests
        nothing commits. The column exponents raise the high-order
        coefficients at low drive, and the reset value of the norm limit does
        not allow for that.
+   * - ``track_drift_snr40``
+     - At 40 dB ORx SNR, commanded and timer TRACK stop at -49.7 dB and
+       -49.0 dB after two commits and then roll back with ``ERR_NOT_BETTER``,
+       against the -53.8 dB that the rule of ``track_drift`` allows (-56.8 dB
+       before the drift). Single live verification captures cannot separate
+       the two sets below about -50 dB, the fault that pooled live scoring
+       (not built) addresses. The closed loop stays better than -40 dB.
    * - ``identify_low_drive``
      - A re-identification at a peak of 0.3 of full scale commits over the set
        verified at full drive. The full-drive NMSE goes from -55.3 dB to
@@ -185,11 +192,12 @@ Weaknesses
    * - Mutant line kept verbatim
      - ``ozk_obs_slip.sv`` assigns ``limit_msb`` and ``center_msb`` from their
        registers only so that the line of mutant M23 keeps its text.
-   * - Tracking tests at high ORx SNR only
-     - ``track_drift`` and ``track_drift_gain2`` run at 60 dB ORx SNR, and
-       ``monitor_spread`` measures the spread at steady load only. Tracking at
-       40 dB ORx SNR has not been run, and no mutant has shown that the drift
-       tests catch a tracking pass that writes e instead of gamma times e.
+   * - Tracking tests against a wrong loop gain
+     - ``track_drift`` passes at 60 dB ORx SNR but not at 40 dB
+       (``track_drift_snr40``). ``make test-track_gain_model`` shows in the
+       model that only ``track_drift_gain2`` would reject a tracking pass that
+       writes e instead of gamma times e, because the PA gain of
+       ``track_drift`` is close to 1.
    * - Format of the complex normalization
      - The observation document says c is cut to a 14-bit mantissa and a
        shift, but not its sign convention or rounding. ``monitor_delay``
