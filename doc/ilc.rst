@@ -26,7 +26,7 @@ Quantity                     Format  Note
 ===========================  ======  ========================================
 REF sample (yd) in memory    Q1.15   full scale 1.0 is 32768
 PLAY sample (u) in memory    Q2.16   full scale 1.0 is 65536
-yd, u, y_norm in passes      Q2.16   as delivered by the read stream
+yd, u, y_norm in passes      Q2.16   from the read stream, yd = 2 x REF
 error e = yd - y_norm        Q2.16   saturated to +-131071 per component
 gamma, beta, init gain       Q3.13   unsigned, 1.0 is 8192
 rho                          Q4.12   unsigned, 1.0 is 4096
