@@ -64,12 +64,6 @@ Failing tests
        observation document does not yet say whether the ratio takes y_norm
        in Q2.16 or cut to 16 bits, nor how the quotient and the ``|c|``
        product are rounded.
-   * - ``identify_peak_backoff``
-     - With the peak 20 dB below full scale IDENTIFY ends with ``ERR_NORM``
-       in PHASE_SOLVE at the reset value of ``SOLVER_NORM_LIMIT``, so
-       nothing commits. The column exponents raise the high-order
-       coefficients at low drive, and the reset value of the norm limit does
-       not allow for that.
    * - ``track_drift_snr40``
      - At 40 dB ORx SNR, commanded and timer TRACK stop at -49.7 dB and
        -49.0 dB after two commits and then roll back with ``ERR_NOT_BETTER``,
@@ -139,13 +133,21 @@ Weaknesses
        holds one 24x12 multiply per stage. The bin fitter's slope division
        ends in a 28-bit increment and compare in one stage.
    * - Condition estimate
-     - On the solver's test matrices the pivot-ratio estimate runs 5 to 55
-       times below the true condition number, not the two to three orders of
-       magnitude the plan expected. With the column exponents taken from the
-       signal, good fits at full drive already reach estimates of 9.2e4 to
-       1.4e5, so a limit low enough to refuse the narrowband case (about 1e5)
-       would also refuse good fits. The reset value of
-       ``SOLVER_COND_LIMIT`` needs a new choice.
+     - The loading caps the pivot-ratio estimate near the largest diagonal
+       over the loading times the mean diagonal. At the reset loading of
+       1e-6 good fits reach 2.0e6 (``identify_clocks``) and the tone of
+       ``identify_narrowband`` 2.56e6, so the reset limit of 2.25e6 separates
+       them by about 12 %. At a loading of 1e-5 the tone (2.51e5) lies among
+       the good fits (1.85e5 to 3.73e5) and no limit separates them. In the
+       basis of the solver unit test a narrowband case with a 1 % band
+       (7.0e5, 58 % error) and a tone (1.53e6, 82 % error) pass the reset
+       limit.
+   * - Norm of a fit at low drive
+     - The norm check is taken in the balanced basis, so the norm of a fit
+       falls with the square of the peak. At 20 dB back-off a noise fit is
+       refused only when its terms are large against full scale. A norm in
+       gain units would need the exponent of the linear column, which the
+       solver does not receive.
    * - Column exponents from one peak
      - The exponents follow the largest sample of the reference. One outlier
        sets them for the whole capture, and in ``identify_clocks`` a corner
