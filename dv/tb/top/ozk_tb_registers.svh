@@ -6,162 +6,199 @@ typedef enum int {
   ACCESS_WC
 } access_e;
 
-// one register word as seen from the bus; first and second are two legal
-// values whose byte-wise merges are legal too, zero when not exercised
+typedef enum int {
+  SCOPE_GLOBAL,
+  SCOPE_CHAIN
+} scope_e;
+
+// one field of the register description
+typedef struct {
+  scope_e scope;
+  logic [15:0] offset;
+  string register_name;
+  string name;
+  int msb;
+  int lsb;
+  access_e access;
+  logic [31:0] reset;
+} field_t;
+
+// one register word as seen from the bus, with one mask per access type
 typedef struct {
   string name;
+  string register_name;
   logic [15:0] addr;
+  int chain;
   access_e access;
   logic [31:0] read_mask;
   logic [31:0] reset;
-  logic [31:0] first;
-  logic [31:0] second;
+  logic [31:0] rw_mask;
+  logic [31:0] ro_mask;
+  logic [31:0] w1c_mask;
+  logic [31:0] wo_mask;
+  logic [31:0] wc_mask;
 } register_t;
 
+field_t fields[$];
 register_t registers[$];
 
 localparam logic [31:0] BUILD_VALUE = 32'(BUILD) | 32'(CHAINS) << 4
       | 32'(BUILD == BUILD_MACRO ? MACRO_BRANCHES : SMALL_BRANCHES) << 8 | 32'(ORX_WIDTH) << 16;
 localparam int BRANCH_COUNT = BUILD == BUILD_MACRO ? MACRO_BRANCHES : SMALL_BRANCHES;
+localparam int COEFF_MAP_WORDS = COEFFS / 4;
 
-function automatic void add_register(string name, logic [15:0] addr, access_e access,
-                                     logic [31:0] read_mask, logic [31:0] reset,
-                                     logic [31:0] first = 0, logic [31:0] second = 0);
-  register_t entry;
+function automatic void add_field(scope_e scope, logic [15:0] offset, string register_name,
+                                  string name, int msb, int lsb, access_e access,
+                                  logic [31:0] reset);
+  field_t entry;
+  entry.scope = scope;
+  entry.offset = offset;
+  entry.register_name = register_name;
   entry.name = name;
-  entry.addr = addr;
+  entry.msb = msb;
+  entry.lsb = lsb;
   entry.access = access;
-  entry.read_mask = read_mask;
   entry.reset = reset;
-  entry.first = first;
-  entry.second = second;
-  registers.push_back(entry);
+  fields.push_back(entry);
 endfunction
 
+`include "ozk_tb_regs_table.svh"
+
+function automatic logic [31:0] field_mask(int msb, int lsb);
+  return 32'((64'd1 << (msb + 1)) - (64'd1 << lsb));
+endfunction
+
+// adds the fields of one register to a word, at a byte shift for the
+// coefficient map entries
+function automatic void fill_word(ref register_t word, input string register_name, input int shift);
+  logic [31:0] mask;
+  foreach (fields[f]) begin
+    if (fields[f].register_name != register_name) continue;
+    mask = field_mask(fields[f].msb, fields[f].lsb) << shift;
+    word.reset |= (fields[f].reset << (fields[f].lsb + shift)) & mask;
+    case (fields[f].access)
+      ACCESS_RW:  word.rw_mask |= mask;
+      ACCESS_RO:  word.ro_mask |= mask;
+      ACCESS_W1C: word.w1c_mask |= mask;
+      ACCESS_WO:  word.wo_mask |= mask;
+      ACCESS_WC:  word.wc_mask |= mask;
+      default:    ;
+    endcase
+  end
+  word.read_mask = word.rw_mask | word.ro_mask | word.w1c_mask | word.wc_mask;
+  if (word.ro_mask == word.read_mask && word.wo_mask == 0) word.access = ACCESS_RO;
+  else if (word.wc_mask != 0) word.access = ACCESS_WC;
+  else if (word.w1c_mask != 0) word.access = ACCESS_W1C;
+  else if (word.rw_mask == 0) word.access = ACCESS_WO;
+  else word.access = ACCESS_RW;
+endfunction
+
+function automatic void add_word(string name, string register_name, logic [15:0] addr, int chain,
+                                 int entries);
+  register_t word;
+  word.name = name;
+  word.register_name = register_name;
+  word.addr = addr;
+  word.chain = chain;
+  word.reset = 0;
+  word.rw_mask = 0;
+  word.ro_mask = 0;
+  word.w1c_mask = 0;
+  word.wo_mask = 0;
+  word.wc_mask = 0;
+  for (int entry = 0; entry < entries; entry++) fill_word(word, register_name, 8 * entry);
+
+  // bits of absent chains read zero
+  if (register_name == "AUTO_CTRL") begin
+    word.rw_mask &= ~(32'hF00 & ~(32'((1 << CHAINS) - 1) << 8));
+    word.read_mask = word.rw_mask | word.ro_mask;
+  end
+  registers.push_back(word);
+endfunction
+
+// Every register word of the build. The branch and coefficient map arrays
+// are laid out as the register header defines them, because the field
+// tables give only their first word.
 function automatic void build_register_table();
-  logic [31:0] chain_bits;
+  bit seen[string];
+  fields.delete();
   registers.delete();
-  chain_bits = 32'((1 << CHAINS) - 1);
-
-  add_register("ID", REG_ID, ACCESS_RO, 32'hFFFF_FFFF, ID_VALUE);
-  add_register("BUILD", REG_BUILD, ACCESS_RO, 32'h00FF_FFFF, BUILD_VALUE);
-  add_register("IRQ_STATUS", REG_IRQ_STATUS, ACCESS_W1C, 32'h0000_000F, 0);
-  add_register("IRQ_ENABLE", REG_IRQ_ENABLE, ACCESS_RW, 32'h0000_000F, 0, 32'h5, 32'hA);
-  add_register("JOB_CMD", REG_JOB_CMD, ACCESS_WO, 32'h0, 0);
-  add_register("JOB_STATUS", REG_JOB_STATUS, ACCESS_RO, 32'h0F1F_F371, 0);
-  add_register("JOB_CLOCKS", REG_JOB_CLOCKS, ACCESS_RO, 32'hFFFF_FFFF, 0);
-  add_register("CAP_REJECTS", REG_CAP_REJECTS, ACCESS_RO, 32'hFFFF_FFFF, 0);
-  add_register("CORR_SAT_COUNT", REG_CORR_SAT_COUNT, ACCESS_RO, 32'h0000_FFFF, 0);
-  add_register("ILC_CTRL", REG_ILC_CTRL, ACCESS_RW, 32'h0000_F77F, 32'h0000_D408, 32'h0000_B215,
-               32'h0000_C52A);
-  add_register("ILC_STEP", REG_ILC_STEP, ACCESS_RW, 32'h0000_FFFF, 32'h0000_2000, 32'h0000_A55A,
-               32'h0000_3CC3);
-  add_register("ILC_RHO", REG_ILC_RHO, ACCESS_RW, 32'h0000_FFFF, 32'h0000_1000, 32'h0000_1234,
-               32'h0000_FEDC);
-  add_register("ILC_INIT_GAIN", REG_ILC_INIT_GAIN, ACCESS_RW, 32'h0000_FFFF, 32'h0000_2000,
-               32'h0000_8001, 32'h0000_7FFE);
-  add_register("ILC_AMP_THRESHOLD", REG_ILC_AMP_THRESHOLD, ACCESS_RW, 32'h0000_FFFF, 32'h0000_0400,
-               32'h0000_0F0F, 32'h0000_F0F0);
-  add_register("ILC_PA_MAX", REG_ILC_PA_MAX, ACCESS_RW, 32'h0000_FFFF, 32'h0000_7FFF, 32'h0000_6A5C,
-               32'h0000_15A3);
-  add_register("CAP_CTRL", REG_CAP_CTRL, ACCESS_RW, 32'h0000_0003, 0, 32'h1, 32'(CHAINS - 1));
-  add_register("CAP_SETTLE", REG_CAP_SETTLE, ACCESS_RW, 32'h0000_FFFF, 32'h0000_0100, 32'h0000_9876,
-               32'h0000_0123);
-  add_register("CAP_WATCHDOG", REG_CAP_WATCHDOG, ACCESS_RW, 32'hFFFF_FFFF, 32'h0010_0000,
-               32'hDEAD_BEEF, 32'h2152_4110);
-  add_register("CAP_REJECT_LIMIT", REG_CAP_REJECT_LIMIT, ACCESS_RW, 32'h0000_00FF, 32'h10, 32'h5A,
-               32'hA5);
-  add_register("CAP_BLANK_THRESHOLD", REG_CAP_BLANK_THRESHOLD, ACCESS_RW, 32'hFFFF_FFFF,
-               32'h0000_1000, 32'h0123_4567, 32'h89AB_CDEF);
-  add_register("CAP_SLIP_COHERENCE", REG_CAP_SLIP_COHERENCE, ACCESS_RW, 32'h0000_FFFF,
-               32'h0000_4000, 32'h0000_C3A5, 32'h0000_3C5A);
-  add_register("CAP_WINDOW_PAGE", REG_CAP_WINDOW_PAGE, ACCESS_RW, 32'h0000_0107, 0, 32'h0000_0103,
-               32'h0000_0004);
-  add_register("CAP_SEARCH_WINDOW", REG_CAP_SEARCH_WINDOW, ACCESS_RW, 32'h01FF_03FF,
-               32'h0080_0001, 32'h0040_0123, 32'h0020_0010);
-  add_register("SOLVER_LOADING", REG_SOLVER_LOADING, ACCESS_RW, 32'hFFFF_FFFF, 32'h3586_37BD,
-               32'h3F80_0000, 32'h4049_0FDB);
-  add_register("SOLVER_COND_LIMIT", REG_SOLVER_COND_LIMIT, ACCESS_RW, 32'hFFFF_FFFF, 32'h4974_2400,
-               32'h1111_2222, 32'hEEEE_DDDD);
-  add_register("SOLVER_NORM_LIMIT", REG_SOLVER_NORM_LIMIT, ACCESS_RW, 32'hFFFF_FFFF, 32'h4280_0000,
-               32'h0F1E_2D3C, 32'hF0E1_D2C3);
-  add_register("TRACK_MU", REG_TRACK_MU, ACCESS_RW, 32'hFFFF_FFFF, 32'h3F00_0000, 32'h3E80_0000,
-               32'hC180_0001);
-  add_register("MARGIN", REG_MARGIN, ACCESS_RW, 32'h0000_FFFF, 32'h0000_1425, 32'h0000_2851,
-               32'h0000_D7AE);
-  add_register("STROBE_TIMEOUT", REG_STROBE_TIMEOUT, ACCESS_RW, 32'hFFFF_FFFF, 32'h0009_6000,
-               32'h0000_1000, 32'hFFFF_0001);
-  add_register("TIMER_INTERVAL", REG_TIMER_INTERVAL, ACCESS_RW, 32'hFFFF_FFFF, 32'h00EA_6000,
-               32'h7654_3210, 32'h89AB_CDEF);
-  // TRACK and MONITOR are left clear so that no automatic job starts
-  add_register("AUTO_CTRL", REG_AUTO_CTRL, ACCESS_RW, chain_bits << 8 | 32'h3, chain_bits << 8,
-               32'h0000_0A00, 32'h0000_0500);
-  add_register("NMSE_ALARM", REG_NMSE_ALARM, ACCESS_RW, 32'hFFFF_FFFF, 32'h3C23_D70A, 32'h3F00_0001,
-               32'h0080_0000);
-  add_register("LOG_STATUS", REG_LOG_STATUS, ACCESS_RO, 32'h0000_011F, 0);
-  add_register("LOG_DATA", REG_LOG_DATA, ACCESS_RO, 32'h8000_F31F, 0);
-
-  for (int c = 0; c < CHAINS; c++) begin
-    add_register($sformatf("CH%0d_CTRL", c), chain_reg(c, CH_CTRL), ACCESS_RW, 32'h1, 0);
-    add_register($sformatf("CH%0d_STATUS", c), chain_reg(c, CH_STATUS), ACCESS_RO, 32'h003F_FFFF,
-                 0);
-    add_register($sformatf("CH%0d_PEAK_LIMIT", c), chain_reg(c, CH_PEAK_LIMIT), ACCESS_RW,
-                 32'h0000_FFFF, 32'h0000_7FFF, 32'h0000_1357, 32'h0000_ECA8);
-    add_register($sformatf("CH%0d_GUARD_COUNT", c), chain_reg(c, CH_GUARD_COUNT), ACCESS_WC,
-                 32'hFFFF_FFFF, 0);
-    add_register($sformatf("CH%0d_TIMEOUT_COUNT", c), chain_reg(c, CH_TIMEOUT_COUNT), ACCESS_WC,
-                 32'hFFFF_FFFF, 0);
-    add_register($sformatf("CH%0d_LUT_SAT_COUNT", c), chain_reg(c, CH_LUT_SAT_COUNT), ACCESS_WC,
-                 32'hFFFF_FFFF, 0);
-    add_register($sformatf("CH%0d_ALIGN_DELAY", c), chain_reg(c, CH_ALIGN_DELAY), ACCESS_RW,
-                 32'h8000_03FF, 0, 32'h8000_0155, 32'h0000_02AA);
-    add_register($sformatf("CH%0d_ALIGN_FRAC", c), chain_reg(c, CH_ALIGN_FRAC), ACCESS_RW,
-                 32'h0000_FFFF, 0, 32'h0000_8421, 32'h0000_1248);
-    add_register($sformatf("CH%0d_ALIGN_GAIN_I", c), chain_reg(c, CH_ALIGN_GAIN_I), ACCESS_RW,
-                 32'h00FF_FFFF, 0, 32'h0080_0001, 32'h007F_FFFE);
-    add_register($sformatf("CH%0d_ALIGN_GAIN_Q", c), chain_reg(c, CH_ALIGN_GAIN_Q), ACCESS_RW,
-                 32'h00FF_FFFF, 0, 32'h00A5_5A5A, 32'h005A_A5A5);
-    add_register($sformatf("CH%0d_ALIGN_STEP", c), chain_reg(c, CH_ALIGN_STEP), ACCESS_RW,
-                 32'h0000_FFFF, 0, 32'h0000_4001, 32'h0000_BFFE);
-    add_register($sformatf("CH%0d_NMSE_LIVE_ERR", c), chain_reg(c, CH_NMSE_LIVE_ERR), ACCESS_RO,
-                 32'hFFFF_FFFF, 0);
-    add_register($sformatf("CH%0d_NMSE_LIVE_REF", c), chain_reg(c, CH_NMSE_LIVE_REF), ACCESS_RO,
-                 32'hFFFF_FFFF, 0);
-    add_register($sformatf("CH%0d_NMSE_CAND_ERR", c), chain_reg(c, CH_NMSE_CAND_ERR), ACCESS_RO,
-                 32'hFFFF_FFFF, 0);
-    add_register($sformatf("CH%0d_NMSE_CAND_REF", c), chain_reg(c, CH_NMSE_CAND_REF), ACCESS_RO,
-                 32'hFFFF_FFFF, 0);
-    // delay plus lag stays within 15 for every byte-wise merge
-    add_register($sformatf("CH%0d_BRANCH_CFG0", c), chain_reg(c, CH_BRANCH_CFG), ACCESS_RW,
-                 32'h0000_0F0F, 0, 32'h0000_0305, 32'h0000_0A02);
+  add_documented_fields();
+  foreach (fields[f]) begin
+    string register_name;
+    register_name = fields[f].register_name;
+    if (seen.exists(register_name)) continue;
+    seen[register_name] = 1'b1;
+    if (fields[f].scope == SCOPE_GLOBAL) begin
+      add_word(register_name, register_name, fields[f].offset, 0, 1);
+      continue;
+    end
+    for (int c = 0; c < CHAINS; c++) begin
+      if (register_name == "CH_BRANCH_CFG") begin
+        for (int k = 0; k < BRANCH_COUNT; k++) begin
+          add_word($sformatf("CH%0d_BRANCH_CFG%0d", c, k), register_name, chain_reg(
+                   c, fields[f].offset[7:0] + 8'(4 * k)), c, 1);
+        end
+      end else if (register_name == "CH_COEFF_MAP") begin
+        for (int w = 0; w < COEFF_MAP_WORDS; w++) begin
+          add_word($sformatf("CH%0d_COEFF_MAP%0d", c, w), register_name, chain_reg(
+                   c, fields[f].offset[7:0] + 8'(4 * w)), c, 4);
+        end
+      end else begin
+        add_word($sformatf("CH%0d_%s", c, register_name.substr(3, register_name.len() - 1)),
+                 register_name, chain_reg(c, fields[f].offset[7:0]), c, 1);
+      end
+    end
   end
 endfunction
 
-// unmapped addresses outside the windows and the branch and coefficient arrays
+function automatic int find_register(logic [15:0] addr);
+  foreach (registers[r]) if (registers[r].addr == {addr[15:2], 2'b00}) return r;
+  return -1;
+endfunction
+
+// Refusal of a write at idle with no bank committed, from the field ranges of
+// the register notes: the code, or ERR_NONE when the write is accepted.
+function automatic err_e write_outcome(register_t word, logic [31:0] value, logic [3:0] strobe);
+  if (word.access == ACCESS_RO) return ERR_REFUSED_WRITE;
+  case (word.register_name)
+    "ILC_CTRL": begin
+      if (value[3:0] == 0 || value[10:8] > 6 || value[15:12] < 10 || value[15:12] > 13)
+        return ERR_REFUSED_WRITE;
+    end
+    "CAP_CTRL": if (32'(value[1:0]) >= CHAINS) return ERR_REFUSED_WRITE;
+    "CAP_WINDOW_PAGE": if (value[2:0] > 4) return ERR_REFUSED_WRITE;
+    "CAP_SEARCH_WINDOW": begin
+      if (value[24:16] == 0 || value[24:16] > 256) return ERR_REFUSED_WRITE;
+    end
+    "CH_BRANCH_CFG": if (5'(value[3:0]) + 5'(value[11:8]) > 15) return ERR_REFUSED_WRITE;
+    "CH_COEFF_MAP": begin
+      for (int entry = 0; entry < 4; entry++) begin
+        if (value[8*entry+7] && 32'(value[8*entry+:4]) >= BRANCH_COUNT) return ERR_REFUSED_WRITE;
+      end
+    end
+    "CH_CTRL": if (strobe[0] && value[0]) return ERR_NO_COMMITTED;
+    default: ;
+  endcase
+  return ERR_NONE;
+endfunction
+
+// register space words outside the table, then sample addresses of the window gaps
 function automatic void unmapped_addresses(ref logic [15:0] addresses[$]);
-  logic [7:0] chain_holes[$] = '{8'h18, 8'h1C, 8'h34, 8'h3C, 8'h50, 8'h7C};
-  addresses = '{
-      16'h0008,
-      16'h000C,
-      16'h0018,
-      16'h002C,
-      16'h0048,
-      16'h0094,
-      16'h00A8,
-      16'h00FC,
-      16'h0500,
-      16'h0FFC,
-      16'h1800,
-      16'h3FFC
-  };
-  for (int c = 0; c < CHAINS; c++) begin
-    foreach (chain_holes[h]) addresses.push_back(chain_reg(c, chain_holes[h]));
+  addresses.delete();
+  for (int addr = 0; addr < 'h1000; addr += 4) begin
+    if (find_register(16'(addr)) < 0) addresses.push_back(16'(addr));
   end
-  if (CHAINS < MAX_CHAINS) begin
-    addresses.push_back(chain_reg(CHAINS, CH_PEAK_LIMIT));
-    addresses.push_back(WIN_LUT_BASE + 16'(CHAINS) * 16'h1000);
+  for (int addr = 'h1000 + CHAINS * 'h200; addr < 'h4000; addr += 'h100) begin
+    addresses.push_back(16'(addr));
+    addresses.push_back(16'(addr + 'hFC));
   end
-  addresses.push_back(WIN_LUT_BASE + 16'(BRANCH_COUNT) * 16'h0100);
+  for (int c = 0; c < MAX_CHAINS; c++) begin
+    for (int branch = c < CHAINS ? BRANCH_COUNT : 0; branch < 16; branch++) begin
+      addresses.push_back(WIN_LUT_BASE + 16'(c * 'h1000 + branch * 'h100));
+      addresses.push_back(WIN_LUT_BASE + 16'(c * 'h1000 + branch * 'h100 + 'hFC));
+    end
+  end
 endfunction
 
 // every readable register at its reset value, without wait states
@@ -183,4 +220,69 @@ task automatic check_reset_values(output int checked);
            ));
     end
   end
+endtask
+
+typedef struct packed {
+  logic [4:0] code;
+  logic [1:0] chain;
+  logic [3:0] phase;
+} log_entry_t;
+
+log_entry_t expected_log[$];
+
+function automatic logic [31:0] merge(logic [31:0] old_value, logic [31:0] new_value,
+                                      logic [3:0] strobe);
+  logic [31:0] result;
+  for (int b = 0; b < 4; b++) begin
+    result[8*b+:8] = strobe[b] ? new_value[8*b+:8] : old_value[8*b+:8];
+  end
+  return result;
+endfunction
+
+task automatic expect_read(string name, logic [15:0] addr, logic [31:0] expected,
+                           logic [31:0] mask = 32'hFFFF_FFFF);
+  logic [31:0] data;
+  u_apb.read(addr, data);
+  if ((data & mask) !== (expected & mask)) begin
+    fail($sformatf(
+         "%s at 0x%04h reads 0x%08h, expected 0x%08h", name, addr, data & mask, expected & mask));
+  end
+endtask
+
+// a refused write, which the log must show; it completes without wait states
+task automatic refused_write(logic [15:0] addr, logic [31:0] data, logic [3:0] strobe, err_e code,
+                             int chain, phase_e phase = PHASE_IDLE);
+  u_apb.write(addr, data, strobe, 1'b1);
+  if (u_apb.last_waits != 0) begin
+    fail($sformatf("refused write 0x%04h took %0d wait states", addr, u_apb.last_waits));
+  end
+  expected_log.push_back('{code: code, chain: 2'(chain), phase: phase});
+endtask
+
+// drains the log and compares it with the refusals made so far
+task automatic check_log(bit overflow);
+  logic [31:0] data;
+  int count;
+  u_apb.read(REG_LOG_STATUS, data);
+  count = expected_log.size() > 16 ? 16 : expected_log.size();
+  if (data[4:0] != 5'(count) || data[8] != overflow) begin
+    fail($sformatf("LOG_STATUS 0x%08h, expected count %0d overflow %0d", data, count, overflow));
+  end
+  for (int n = 0; n < count; n++) begin
+    u_apb.read(REG_LOG_DATA, data);
+    if (data[31] != 1'b1 || data[4:0] != expected_log[n].code || data[9:8] != expected_log[n].chain
+          || data[15:12] != expected_log[n].phase || (data & 32'h7FFF_0CE0) != 0) begin
+      fail($sformatf(
+           "log entry %0d reads 0x%08h, expected code %0d chain %0d phase %0d valid",
+           n,
+           data,
+           expected_log[n].code,
+           expected_log[n].chain,
+           expected_log[n].phase
+           ));
+    end
+  end
+  u_apb.read(REG_LOG_DATA, data);
+  if (data != 0) fail($sformatf("LOG_DATA of an empty log reads 0x%08h", data));
+  expected_log.delete();
 endtask
