@@ -3,6 +3,12 @@
 `include "ozk_tb_test_bypass.svh"
 `OZK_TB_TEST("bypass", test_bypass())
 
+`include "ozk_tb_test_errors.svh"
+`OZK_TB_TEST("errors", test_errors())
+
+`include "ozk_tb_test_irq.svh"
+`OZK_TB_TEST("irq", test_irq())
+
 `include "ozk_tb_test_peak_limit.svh"
 `OZK_TB_TEST("peak_limit", test_peak_limit())
 

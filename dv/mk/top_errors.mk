@@ -1,0 +1,18 @@
+# error outcomes, meeting requests and interrupt sources at the top level, both builds
+
+TESTS += top_errors top_irq top_small_errors top_small_irq
+
+.PHONY: test-top_errors test-top_irq test-top_small_errors test-top_small_irq
+test-top_errors: $(TOP_TB_MACRO)
+	$(call top_tb_run,top_errors,$(TOP_TB_MACRO),+TEST=errors $(TOP_TB_RUN_FLAGS) +MAX_CYCLES=200000)
+
+test-top_irq: $(TOP_TB_MACRO)
+	$(call top_tb_run,top_irq,$(TOP_TB_MACRO),+TEST=irq $(TOP_TB_RUN_FLAGS) +MAX_CYCLES=100000)
+
+test-top_small_errors: $(TOP_TB_SMALL)
+	$(call top_tb_run,top_small_errors,$(TOP_TB_SMALL),+TEST=errors +NAME=top_small_errors $(TOP_TB_RUN_FLAGS) \
+	  +MAX_CYCLES=200000)
+
+test-top_small_irq: $(TOP_TB_SMALL)
+	$(call top_tb_run,top_small_irq,$(TOP_TB_SMALL),+TEST=irq +NAME=top_small_irq $(TOP_TB_RUN_FLAGS) \
+	  +MAX_CYCLES=100000)
