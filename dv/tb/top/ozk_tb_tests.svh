@@ -59,6 +59,10 @@
 `OZK_TB_TEST("enable_hold", test_enable_hold())
 
 `OZK_TB_TEST("gain", test_identify(1'b1))
+
+`include "ozk_tb_test_job_errors.svh"
+`OZK_TB_TEST("job_errors", test_job_errors())
+
 `OZK_TB_TEST("linear", test_identify(1'b0))
 
 `include "ozk_tb_test_narrowband.svh"

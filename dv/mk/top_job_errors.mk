@@ -1,0 +1,3 @@
+# error rows of the architecture that need an identification
+
+$(eval $(call identify_rule,job_errors,1500000))
