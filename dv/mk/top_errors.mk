@@ -16,3 +16,13 @@ test-top_small_errors: $(TOP_TB_SMALL)
 test-top_small_irq: $(TOP_TB_SMALL)
 	$(call top_tb_run,top_small_irq,$(TOP_TB_SMALL),+TEST=irq +NAME=top_small_irq $(TOP_TB_RUN_FLAGS) \
 	  +MAX_CYCLES=100000)
+
+TESTS += top_meet top_small_meet
+
+.PHONY: test-top_meet test-top_small_meet
+test-top_meet: $(TOP_TB_MACRO)
+	$(call top_tb_run,top_meet,$(TOP_TB_MACRO),+TEST=meet $(TOP_TB_RUN_FLAGS) +MAX_CYCLES=200000)
+
+test-top_small_meet: $(TOP_TB_SMALL)
+	$(call top_tb_run,top_small_meet,$(TOP_TB_SMALL),+TEST=meet +NAME=top_small_meet $(TOP_TB_RUN_FLAGS) \
+	  +MAX_CYCLES=200000)

@@ -9,6 +9,9 @@
 `include "ozk_tb_test_irq.svh"
 `OZK_TB_TEST("irq", test_irq())
 
+`include "ozk_tb_test_meet.svh"
+`OZK_TB_TEST("meet", test_meet())
+
 `include "ozk_tb_test_peak_limit.svh"
 `OZK_TB_TEST("peak_limit", test_peak_limit())
 

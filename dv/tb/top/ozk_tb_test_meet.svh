@@ -1,0 +1,161 @@
+// last clock with o_irq high
+longint unsigned irq_last_high;
+initial irq_last_high = 0;
+always @(posedge clk) if (irq === 1'b1) irq_last_high <= cycle;
+
+// clocks from the completion of a JOB_CMD write to the first clock with o_irq high
+task automatic irq_offset(input logic [31:0] command, output int offset);
+  longint unsigned start;
+  u_apb.write(REG_JOB_CMD, command);
+  start = u_apb.last_done;
+  while (irq !== 1'b1 && cycle < start + 20000) @(posedge clk);
+  offset = int'(cycle - start);
+  if (irq !== 1'b1) fail($sformatf("job 0x%08h raised no interrupt", command));
+  u_apb.write(REG_IRQ_STATUS, 32'hF);
+endtask
+
+task automatic wait_idle();
+  logic [31:0] status;
+  do u_apb.read(REG_JOB_STATUS, status); while (status[0]);
+endtask
+
+// A write whose access completes at start + offset, give or take the setup
+// clocks, so that a sweep of offsets passes over the event clock.
+task automatic write_at(input longint unsigned start, input int offset, input logic [15:0] addr,
+                        input logic [31:0] data, output int done);
+  while (cycle + 2 < start + longint'(offset)) @(posedge clk);
+  u_apb.write(addr, data);
+  done = int'(u_apb.last_done - start);
+endtask
+
+task automatic read_at(input longint unsigned start, input int offset, input logic [15:0] addr,
+                       output logic [31:0] data, output int done);
+  while (cycle + 2 < start + longint'(offset)) @(posedge clk);
+  u_apb.read(addr, data);
+  done = int'(u_apb.last_done - start);
+endtask
+
+task automatic test_meet();
+  logic [31:0] status;
+  logic [31:0] data;
+  logic [31:0] command;
+  logic [31:0] clocks;
+  bit steered;
+  longint unsigned start;
+  int event_offset;
+  int done;
+  int first_done;
+  int last_done;
+  int c;
+  int trials;
+  int entries;
+  int kept;
+
+  c = CHAINS - 1;
+  foreach (driver[n]) begin
+    driver[n].source = SOURCE_RANDOM;
+    driver[n].amplitude = 8000;
+  end
+  u_apb.write(REG_ILC_CTRL, 32'h0000_A408);
+  trials = 0;
+
+  // W1C of JOB_DONE across the clock of a REF_CAPTURE's done event: the
+  // event must never be lost
+  u_apb.write(REG_IRQ_ENABLE, 32'h1);
+  command = 32'(c) << 4 | 32'(JOB_REF_CAPTURE);
+  irq_offset(command, event_offset);
+
+  // JOB_CLOCKS holds the length of the last job, which ends just before the interrupt
+  u_apb.read(REG_JOB_CLOCKS, clocks);
+  repeat (100) @(posedge clk);
+  expect_read("JOB_CLOCKS 100 clocks later", REG_JOB_CLOCKS, clocks);
+  if (int'(clocks) > event_offset || int'(clocks) < event_offset - 3) begin
+    fail($sformatf(
+         "JOB_CLOCKS %0d with o_irq high %0d clocks after the command", clocks, event_offset));
+  end
+  first_done = 1 << 30;
+  last_done  = 0;
+  for (int offset = event_offset - 6; offset <= event_offset + 3; offset++) begin
+    u_apb.write(REG_JOB_CMD, command);
+    start = u_apb.last_done;
+    write_at(start, offset, REG_IRQ_STATUS, 32'h1, done);
+    wait_idle();
+    u_apb.read(REG_IRQ_STATUS, status);
+    if (irq_last_high < start && !status[0]) begin
+      fail($sformatf(
+           "JOB_DONE lost by a W1C write done %0d clocks after the command, irq at %0d",
+           done,
+           event_offset
+           ));
+    end
+    if (done < first_done) first_done = done;
+    if (done > last_done) last_done = done;
+    u_apb.write(REG_IRQ_STATUS, 32'hF);
+    trials++;
+  end
+  if (first_done > event_offset - 2 || last_done < event_offset + 1) begin
+    fail($sformatf(
+         "W1C sweep covered %0d to %0d clocks, irq at %0d", first_done, last_done, event_offset));
+  end
+
+  // a MONITOR steers the ORx to its chain and hands it back to ORX_SELECT
+  monitor_alignment(c, 1'b1);
+  u_apb.write(REG_JOB_CMD, 32'(c) << 4 | 32'(JOB_MONITOR));
+  steered = 1'b0;
+  do begin
+    u_apb.read(REG_JOB_STATUS, status);
+    if (orx_sel == 2'(c)) steered = 1'b1;
+  end while (status[0]);
+  repeat (16) @(posedge clk);
+  if (!steered) fail($sformatf("o_orx_sel never showed chain %0d during its MONITOR", c));
+  if (orx_sel !== 2'd0)
+    fail($sformatf("o_orx_sel is %0d after the MONITOR, ORX_SELECT 0", orx_sel));
+  expect_read("CAP_CTRL after the MONITOR", REG_CAP_CTRL, 32'h0);
+  u_apb.write(REG_IRQ_STATUS, 32'hF);
+
+  // A LOG_DATA read across the clock at which a refused MONITOR logs, with
+  // three older entries: every entry must come out once, in order.
+  u_apb.write(chain_reg(c, CH_ALIGN_DELAY), 32'h0);
+  u_apb.write(REG_IRQ_ENABLE, 32'h2);
+  command = 32'(c) << 4 | 32'(JOB_MONITOR);
+  irq_offset(command, event_offset);
+  u_apb.read(REG_LOG_DATA, data);
+  for (int offset = event_offset - 8; offset <= event_offset + 2; offset++) begin
+    for (int n = 0; n < 3; n++) u_apb.write(16'h0008, 32'(n), 4'hF, 1'b1);
+    u_apb.write(REG_JOB_CMD, command);
+    start = u_apb.last_done;
+    read_at(start, offset, REG_LOG_DATA, data, done);
+    entries = 0;
+    kept = 0;
+    if (data[31]) begin
+      if (data[4:0] != ERR_REFUSED_WRITE) fail($sformatf("first entry read 0x%08h", data));
+      entries++;
+    end
+    wait_idle();
+    forever begin
+      u_apb.read(REG_LOG_DATA, data);
+      if (!data[31]) break;
+      entries++;
+      if (entries <= 3 && data[4:0] != ERR_REFUSED_WRITE) begin
+        fail($sformatf(
+             "read %0d clocks after the command: entry %0d reads 0x%08h", done, entries, data));
+      end
+      if (entries == 4) begin
+        if (data[4:0] != ERR_NO_ALIGNMENT || data[9:8] != 2'(c)) begin
+          fail($sformatf("read %0d clocks after the command: last entry reads 0x%08h", done, data));
+        end
+        kept++;
+      end
+    end
+    if (entries != 4 || kept != 1) begin
+      fail($sformatf(
+           "read %0d clocks after the command: %0d entries came out, expected 4", done, entries));
+    end
+    u_apb.write(REG_IRQ_STATUS, 32'hF);
+    trials++;
+  end
+  u_apb.write(REG_IRQ_ENABLE, 32'h0);
+  expect_read("LOG_STATUS", REG_LOG_STATUS, 32'h0);
+
+  finish($sformatf("%0d trials, no interrupt or log entry lost", trials));
+endtask
