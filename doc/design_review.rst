@@ -49,7 +49,7 @@ First review
      - Strobe timeout applies an armed change at the next pair, ABORT
        withdraws an unflipped trial, return to traffic after the rollback
        acknowledge
-     - ``make test-actuator_swap`` (strobe timeouts), ``make formal`` (select controller), ``make test-identify_abort_phases`` (ABORT of a tracking trial with strobes stopped)
+     - ``make test-actuator_swap`` (strobe timeouts), ``make formal`` (select controller), ``make test-identify_abort_phases`` (ABORT of a tracking trial with strobes stopped), ``make test-top_errors`` (a disable applied by the timeout with the strobes stopped, and counted)
    * - A one-sample delay step between baseline and verification lets a
        candidate commit against a falsely bad baseline
      - high
@@ -62,7 +62,7 @@ First review
      - Per-pair tag carries bypass, bank 0 or bank 1, banks are empty,
        loaded or committed, enable needs a committed bank, a datapath
        configuration write empties both banks
-     - ``make test-actuator_bank`` (enable refused without a committed bank, configuration write empties both banks), ``make test-identify_selection`` at the top level
+     - ``make test-actuator_bank`` (enable refused without a committed bank, configuration write empties both banks), ``make test-identify_selection`` and ``make test-top_regs`` (enable refused on every chain) at the top level
    * - Divergence acted on one iteration late, so every step between 2/J and
        4/J aborted
      - medium
@@ -74,7 +74,7 @@ First review
      - medium
      - IDENTIFY captures its own yd unless told otherwise, REF and shadow
        banks carry owner tags
-     - ``make test-identify_abort`` (ownership sequences)
+     - ``make test-identify_abort`` (ownership sequences), ``make test-top_errors`` (REF locked after REF_CAPTURE, a load adopted by VERIFY refused to APB, IDENTIFY refused over an APB load)
    * - The latency table broke its own stage rule (26 clocks were really 28)
      - medium
      - Table corrected to 28, two chained adds per stage, table reciprocal

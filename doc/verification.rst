@@ -396,17 +396,68 @@ top_reset          Two resets in full traffic (12 clocks and 1 clock), with a
                    first clock after each reset. The first pair must leave
                    exactly ``ACT_LATENCY`` clocks later, and every pair after
                    it must be exact.
-top_regs           ``ID`` at all four byte offsets and ``BUILD``, the reset
-                   value of every readable register without wait states, write
-                   and read-back of every read-write register with full,
-                   alternating and empty strobes, byte 0 of the coefficient
-                   map, refused writes (read-only, out-of-range fields,
-                   unlisted job code, DPD enable with no committed bank, delay
-                   plus lag over 15), ``o_orx_sel`` against ``ORX_SELECT``,
-                   unmapped reads (``PSLVERR``, zero, not logged), and enough
-                   unmapped writes to overflow the error log. Every log entry
-                   is read back and compared, then the overflow status and
-                   interrupt are checked and cleared.
+top_regs           Every register word of the build, taken from the field tables of
+                   the register description (below), read at its reset value
+                   without wait states. Each word is written eight times with
+                   random data, with each single byte strobe, all, none and two
+                   random strobes. A write the field ranges refuse must answer
+                   ``PSLVERR`` and leave the word as it was, every other write
+                   must change exactly the strobed read-write bits, and the whole
+                   word is read back, so reserved, write-only, W1C and counter
+                   bits must read as the table gives them. Read-only words must
+                   refuse every write. Every refusal must be logged with its code,
+                   the chain of the address and PHASE_IDLE. ``JOB_CMD`` must start
+                   nothing without byte 0, refuse an unlisted code and an absent
+                   chain, and take an ABORT without a job without effect. The
+                   theta, LUT and capture windows of every chain are written and
+                   read back, with 0 wait states on theta and LUT writes, 2 on
+                   their reads, at most 14 on a capture read and 25 on a REF
+                   write, and partial strobes, the non-shadow bank and PLAY and
+                   OBS must be refused. Every unmapped word of the register space
+                   and two words of each window gap are read (``PSLVERR``, zero,
+                   not logged), a quarter of them written, and the log is made to
+                   overflow and cleared by W1C writes.
+top_regs_table     The field table of the register tests must equal what
+                   ``ozk_tb_regs_table.py`` makes of the register description
+                   now, so the tests cannot fall behind the document.
+top_irq            Each interrupt source in turn on the last chain: job done
+                   (REF_CAPTURE), job error (MONITOR refused without alignment),
+                   NMSE alarm (MONITOR with ``NMSE_ALARM`` at zero) and log
+                   overflow. The source is raised with its enable clear and every
+                   other enable set, and ``o_irq`` must stay low. It is then
+                   enabled, disabled, cleared with byte 0 unstrobed and with the
+                   other bits (``o_irq`` must follow the enable and the bit must
+                   stay), cleared, and raised again while enabled. A MONITOR under
+                   an ``NMSE_ALARM`` of 1e30 must raise no alarm.
+top_errors         Requests meeting a REF_CAPTURE and a VERIFY held in PHASE_REF
+                   by a stopped chain input, until ``CAP_WATCHDOG`` ends them
+                   with ERR_CAP_WATCHDOG. Commands, the owned chain's alignment,
+                   datapath configuration, DISCARD, REF, and LUT and theta writes
+                   into the adopted bank must be refused with the codes of the
+                   register description, in the job's phase, while parameters,
+                   the other chain and an unclaimed shadow load are accepted.
+                   Then a REF_CAPTURE load locking REF, an IDENTIFY refused over
+                   an APB load that is kept, VERIFY committing a unity set with a
+                   zero margin, configuration refused with DPD enabled, and a
+                   disable armed with the slot strobes stopped. The shadow window
+                   must be closed while it is armed, enables and disables must be
+                   held, and the change must come after ``STROBE_TIMEOUT`` and
+                   count once in ``CH_TIMEOUT_COUNT``. Refused starts (no load,
+                   no REF, TRACK of an APB set, no alignment) end the run. Every
+                   job end is checked for ``o_irq``, ``IRQ_STATUS``,
+                   ``JOB_STATUS.RESULT`` and its log entry, and the chain must
+                   pass its traffic exactly through its live set afterwards.
+top_meet           Requests that meet an event on one clock, swept clock by clock
+                   across it. A W1C write of ``JOB_DONE`` is placed from 6 clocks
+                   before to 3 clocks after the first clock of ``o_irq`` of a
+                   REF_CAPTURE, and each time the interrupt must either have been
+                   seen or still be pending. A ``LOG_DATA`` read is placed from 8
+                   clocks before to 2 after the interrupt of a MONITOR refused
+                   without alignment, behind three older entries, and all four
+                   entries must come out once and in order. ``JOB_CLOCKS`` must
+                   hold the job length, at most 3 clocks short of the interrupt,
+                   and a MONITOR must steer ``o_orx_sel`` to its chain and hand it
+                   back to ``ORX_SELECT``.
 top_plant          Traffic in bypass into the plant, with a thermal step and a
                    drift, ORx steering through ``CAP_CTRL``, a one-sample
                    slip, blanking and a valid gap. The plant log is replayed
@@ -419,10 +470,143 @@ Every test except ``top_reset_random`` starts with all registers at zero
 does not hide the other results. ``top_reset_random`` runs ``top_reset``
 from random register contents (``+verilator+rand+reset+2``). ``+APB_TRACE``
 prints every APB transfer. The Small-cell build runs ``top_bypass``,
-``top_peak_limit``, ``top_regs``, ``top_reset`` and ``top_reset_random`` as
-``top_small_bypass``, ``top_small_peak_limit``, ``top_small_regs``,
-``top_small_reset`` and ``top_small_reset_random``, which are part of ``make
-test``. The identification tests are compiled out of it.
+``top_peak_limit``, ``top_regs``, ``top_reset``, ``top_reset_random``,
+``top_errors``, ``top_irq`` and ``top_meet`` as ``top_small_bypass``,
+``top_small_peak_limit``, ``top_small_regs``, ``top_small_reset``,
+``top_small_reset_random``, ``top_small_errors``, ``top_small_irq`` and
+``top_small_meet``, which are part of ``make test``. The identification
+tests are compiled out of it.
+
+The register tests take their field table from the register description.
+``dv/tb/top/ozk_tb_regs_table.py`` reads the field tables of the global and
+chain registers and writes ``dv/tb/top/ozk_tb_regs_table.svh``, which is
+committed and rewritten by ``make regs-table``. The words of the
+``CH_BRANCH_CFG`` and ``CH_COEFF_MAP`` arrays are laid out as in the register
+header, because the field tables give only their first word. The field ranges
+that refuse a write are typed into ``write_outcome`` from the register notes.
+
+Error outcomes
+~~~~~~~~~~~~~~
+
+Each row of the error table of the architecture is raised at the top level by
+the tests below. A job error is checked for its result code, ``JOB_ERROR``
+without ``JOB_DONE``, one log entry with the code, chain and phase, and the
+live set and traffic of the chain afterwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 22 53
+
+   * - Error
+     - Test
+     - What is checked
+   * - Repetition rejected
+     - ``identify_overrange``, ``identify_slip``, ``identify_slip_half48``,
+       ``identify_slip_half50``, ``identify_blanking``, ``identify_job_errors``
+     - OBS equals the sum of the accepted repetitions only, and
+       ``CAP_REJECTS`` counts each reason exactly (overrange, slip, blanking,
+       and valid gaps in ``identify_job_errors``).
+   * - Delay peak on a guard lag
+     - ``identify_align_sweep``
+     - ``ERR_OUT_OF_WINDOW`` logged in PHASE_ALIGN, ``JOB_ERROR``, no update
+       pass, ``KNOWN`` cleared, bypass still live.
+   * - Rejections over the limit, capture watchdog
+     - ``identify_blanking``, ``identify_slip``, ``identify_job_errors``,
+       ``top_errors``
+     - ``ERR_CAP_REJECTS`` in PHASE_CAPTURE, PHASE_BASELINE or PHASE_VERIFY
+       with the live selection, banks, owners, theta and one period of
+       traffic kept. ``ERR_CAP_WATCHDOG`` in PHASE_REF of REF_CAPTURE and
+       VERIFY, ``JOB_CLOCKS`` at least ``CAP_WATCHDOG`` and at most 65,536
+       clocks more, traffic exact through the live set.
+   * - Divergence
+     - ``identify_diverge``
+     - One rerun of the update pass at 3/Jmax, ``ERR_DIVERGED`` at 5/Jmax with
+       ``JOB_ERROR``, a log entry and the live set and theta kept. The logged
+       phase is not checked.
+   * - Strobe timeout while a change is armed
+     - ``top_errors``, ``identify_abort_phases``
+     - A disable armed with the slot strobes stopped is applied no earlier
+       than ``STROBE_TIMEOUT`` after the write, ``CH_TIMEOUT_COUNT`` reads 1
+       (0 on the other chains) and 0 after a write, no interrupt, and an
+       enable at a strobe counts nothing. ABORT of a TRACK trial with the
+       strobes stopped ends within its bound.
+   * - Non-positive pivot, condition or norm over the limit
+     - ``identify_narrowband``, ``identify_job_errors``
+     - ``ERR_CONDITION`` (or ``ERR_PIVOT``) on a tone and ``ERR_NORM`` under a
+       norm limit of 1e-10, both logged in PHASE_SOLVE, live set kept. No test
+       makes a non-positive pivot alone.
+   * - LUT value saturation
+     - ``identify_job_errors``
+     - ``CH_LUT_SAT_COUNT`` nonzero after a build of values near 8, the set
+       verified and, with a zero margin, committed, the chain back in
+       traffic, the counter cleared by a write. The documents give no log
+       entry or interrupt for it, so these are printed only.
+   * - Candidate not better by the margin
+     - ``identify_rollback``
+     - ``ERR_NOT_BETTER`` logged in PHASE_DECIDE, ``JOB_ERROR``, bank 0 live
+       and committed, theta and one period of traffic unchanged.
+   * - Command while busy, refused configuration write
+     - ``top_errors``, ``top_regs``, ``identify_abort``
+     - ``ERR_BUSY`` logged in the phase of the running job, an unlisted code
+       refused with ``ERR_REFUSED_WRITE`` first, datapath configuration
+       refused while a job owns the chain and with DPD enabled, field ranges
+       refused at idle, each with ``PSLVERR`` and the register unchanged.
+   * - DPD enable with no committed bank
+     - ``top_regs``
+     - ``ERR_NO_COMMITTED`` with ``PSLVERR`` on every chain, ``CH_STATUS``
+       still zero.
+   * - APB write into an owned store or an unused load
+     - ``top_errors``, ``identify_abort``
+     - Alignment, DISCARD and REF refused with ``ERR_OWNED_STORE`` while a
+       job runs, REF after a REF_CAPTURE until a job uses it, LUT and theta
+       writes into a bank adopted by VERIFY, IDENTIFY refused over an APB
+       load with the load kept, TRACK over an APB load in ``identify_abort``.
+
+Concurrent requests
+~~~~~~~~~~~~~~~~~~~
+
+The cases of the concurrent-request table of the register description are
+covered as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Test
+   * - Job command while a job runs, ABORT without a job
+     - ``top_errors``, ``identify_abort``, ``top_regs``
+   * - Job command and automatic job on one clock
+     - Not tested, because the clock of a timer visit cannot be placed from
+       the ports.
+   * - Job parameter write during a job
+     - ``top_errors`` (accepted, its use by the next job is not checked)
+   * - DPD enable or disable held
+     - ``identify_enable_hold`` (during a job), ``top_errors`` (while a change
+       is armed, replaced by a later write). A held enable without a committed
+       bank is only printed, because the error table of the register
+       description refuses it instead.
+   * - APB write into a shadow bank a job owns, APB load then a claim
+     - ``top_errors``, ``identify_abort``
+   * - APB write while the shadow window is closed
+     - ``top_errors``
+   * - Datapath configuration during a job or with DPD enabled
+     - ``top_errors``
+   * - Peak limit write in mid-traffic
+     - ``top_peak_limit``
+   * - REF write while REF is locked
+     - ``top_errors``
+   * - APB and job theta access on one clock
+     - Not tested, because the job's theta clocks cannot be placed from the
+       ports.
+   * - W1C write and interrupt event on one clock
+     - ``top_meet``
+   * - Counter clear and event on one clock
+     - Not tested.
+   * - Log read and new entries on one clock
+     - ``top_meet``
+   * - Several log entries on one clock
+     - Not tested.
 
 Results
 ~~~~~~~
@@ -436,15 +620,24 @@ top_peak_limit           22,055 pairs at a steady limit and 177 next to a
                          change equal to the limiter reference, 23,080 limited
                          samples at least 98% of the limit, guard counts 10, 5,
                          0 and 7 as predicted
-top_regs                 96 registers at their reset values without wait
-                         states, 52 written and read back with ``PSTRB``, 37
-                         unmapped addresses, log overflow and its interrupt
+top_regs                 174 words at their reset values without wait
+                         states, 1,036 writes accepted and 348 refused and
+                         logged, 962 unmapped addresses read and 241 written,
+                         theta and LUT reads 2 wait states, capture reads at
+                         most 6, REF writes at most 9, log overflow and its
+                         interrupt
+top_regs_table           100 fields, equal to the register description
+top_irq                  all four sources on chain 3
+top_errors               every outcome as specified, the disable applied
+                         3,006 clocks after its write with ``STROBE_TIMEOUT``
+                         at 3,000
+top_meet                 21 trials, no interrupt or log entry lost
 top_plant                PA outputs equal to 1.4e-15 of their RMS, all 11,008
                          ORx codes equal, interpolator -68.8 dB against an
                          ideal delay, noise 0.08 dB from the programmed SNR, 35
                          samples over range
-top_reset                2 resets in traffic, 192 register reads at reset
-                         values, 2,632 pairs exact after the resets, first
+top_reset                2 resets in traffic, 348 register reads at reset
+                         values, 4,504 pairs exact after the resets, first
                          access in the first clock out of reset, no reset clock
                          with ``o_dac_valid`` or ``PREADY`` high
 top_reset_random         as ``top_reset``
@@ -454,10 +647,14 @@ top_small_peak_limit     11,024 pairs at a steady limit and 116 next to a
                          change equal to the limiter reference, 10,823 limited
                          samples at least 98% of the limit, guard counts 8 and
                          4 as predicted
-top_small_regs           64 registers at their reset values, 37 written and
-                         read back, 27 unmapped addresses, log overflow
-top_small_reset          2 resets in traffic, 132 register reads at reset
-                         values, 956 pairs exact after the resets, first access
+top_small_regs           82 words at their reset values, 432 writes accepted
+                         and 216 refused, 1,154 unmapped addresses read and
+                         289 written, wait states as in ``top_regs``
+top_small_irq            all four sources on chain 1
+top_small_errors         as ``top_errors``
+top_small_meet           as ``top_meet``
+top_small_reset          2 resets in traffic, 164 register reads at reset
+                         values, 1,148 pairs exact after the resets, first access
                          in the first clock out of reset, no reset clock with
                          ``o_dac_valid`` or ``PREADY`` high
 top_small_reset_random   as ``top_small_reset``
@@ -772,6 +969,14 @@ identify_narrowband    After a reference commit the chain carries a 9.6 MHz tone
                        ERR_CONDITION (or ERR_PIVOT) logged in PHASE_SOLVE and keep the live
                        set. CAP_SLIP_COHERENCE is 0xFFFF, because lags 0 and 1 of a tone
                        correlate equally and the slip check would decide on noise.
+identify_job_errors    After a reference commit (L = 1, K = 2), with K = 1 and CAP_REJECT_LIMIT
+                       = 3, ORx valid drops on 1% of the clocks from PHASE_BASELINE on, and
+                       the job must end with ERR_CAP_REJECTS in PHASE_BASELINE and four gap
+                       rejections. With SOLVER_NORM_LIMIT at 1e-10 the next must end with
+                       ERR_NORM in PHASE_SOLVE. Both must keep the live set as in
+                       identify_blanking. Then ILC_INIT_GAIN of 0xFFFF, a zero step and a
+                       zero margin make u* the clipped 8 yd, so the LUT values saturate.
+                       CH_LUT_SAT_COUNT must be nonzero and the set verified and committed.
 identify_swap_strobe   After a reference commit, CH_CTRL.DPD_EN is cleared and set 34 times,
                        each write completing between 8 clocks before and 8 clocks after a slot
                        strobe at the chain port. Every DAC pair is classed as bypass or bank
@@ -902,6 +1107,11 @@ slip at loop fraction 0.48 and 0.50         exact           repetition 1 rejecte
 (``identify_slip_half48``, ``_half50``)                     estimated delays 94.468 and 94.479
 tone with SOLVER_* at reset values          condition       ERR_CONDITION in PHASE_SOLVE, live
 (``identify_narrowband``)                   failure         set kept
+valid gaps from the baseline, norm limit     capture         ERR_CAP_REJECTS in PHASE_BASELINE (4
+1e-10, saturating LUT values                rejects, norm   counted as overrange, 0 as gap),
+(``identify_job_errors``)                   failure, count  ERR_NORM in PHASE_SOLVE, live set kept,
+                                                            191 LUT values saturated, set verified
+                                                            and committed, no log entry
 DPD enable and disable from 8 clocks        flips at        34 of 34 at a strobe, no mixed pair,
 before to 8 after a strobe                  strobes         one arm latency fits every flip
 (``identify_swap_strobe``)
