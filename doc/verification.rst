@@ -631,7 +631,9 @@ top_irq                  all four sources on chain 3
 top_errors               every outcome as specified, the disable applied
                          3,006 clocks after its write with ``STROBE_TIMEOUT``
                          at 3,000
-top_meet                 21 trials, no interrupt or log entry lost
+top_meet                 21 trials, no interrupt or log entry lost, ``o_irq``
+                         525 clocks after a REF_CAPTURE command (``JOB_CLOCKS``
+                         524) and 10 after a refused MONITOR
 top_plant                PA outputs equal to 1.4e-15 of their RMS, all 11,008
                          ORx codes equal, interpolator -68.8 dB against an
                          ideal delay, noise 0.08 dB from the programmed SNR, 35

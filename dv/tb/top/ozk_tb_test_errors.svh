@@ -32,10 +32,13 @@ task automatic expect_job_end(input string what, input err_e code);
   end
 endtask
 
+// register reads during a job answer without wait states as well
 task automatic job_phase(output phase_e phase);
   logic [31:0] status;
   u_apb.read(REG_JOB_STATUS, status);
   phase = phase_e'(status[15:12]);
+  if (u_apb.last_waits != 0)
+    fail($sformatf("JOB_STATUS read with %0d wait states", u_apb.last_waits));
 endtask
 
 // alignment of the plant's ORx delay, known or not
@@ -57,6 +60,8 @@ task automatic expect_chain(input string what, input int c, input logic [31:0] e
                             input logic [31:0] mask = 32'h0000_4FFF);
   logic [31:0] status;
   u_apb.read(chain_reg(c, CH_STATUS), status);
+  if (u_apb.last_waits != 0)
+    fail($sformatf("CH_STATUS read with %0d wait states", u_apb.last_waits));
   if ((status & mask) != (expected & mask)) begin
     fail($sformatf(
          "%s: CH%0d_STATUS 0x%08h, expected 0x%08h under mask 0x%08h",

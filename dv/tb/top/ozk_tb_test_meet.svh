@@ -50,6 +50,7 @@ task automatic test_meet();
   int trials;
   int entries;
   int kept;
+  int done_offset;
 
   c = CHAINS - 1;
   foreach (driver[n]) begin
@@ -64,6 +65,7 @@ task automatic test_meet();
   u_apb.write(REG_IRQ_ENABLE, 32'h1);
   command = 32'(c) << 4 | 32'(JOB_REF_CAPTURE);
   irq_offset(command, event_offset);
+  done_offset = event_offset;
 
   // JOB_CLOCKS holds the length of the last job, which ends just before the interrupt
   u_apb.read(REG_JOB_CLOCKS, clocks);
@@ -157,5 +159,11 @@ task automatic test_meet();
   u_apb.write(REG_IRQ_ENABLE, 32'h0);
   expect_read("LOG_STATUS", REG_LOG_STATUS, 32'h0);
 
-  finish($sformatf("%0d trials, no interrupt or log entry lost", trials));
+  finish($sformatf(
+         "%0d trials, no interrupt or log entry lost, o_irq %0d clocks after REF_CAPTURE and %0d after a refused MONITOR, JOB_CLOCKS %0d",
+         trials,
+         done_offset,
+         event_offset,
+         clocks
+         ));
 endtask
