@@ -3,6 +3,15 @@
 `include "ozk_tb_test_bypass.svh"
 `OZK_TB_TEST("bypass", test_bypass())
 
+`include "ozk_tb_test_errors.svh"
+`OZK_TB_TEST("errors", test_errors())
+
+`include "ozk_tb_test_irq.svh"
+`OZK_TB_TEST("irq", test_irq())
+
+`include "ozk_tb_test_meet.svh"
+`OZK_TB_TEST("meet", test_meet())
+
 `include "ozk_tb_test_peak_limit.svh"
 `OZK_TB_TEST("peak_limit", test_peak_limit())
 
@@ -53,6 +62,10 @@
 `OZK_TB_TEST("enable_hold", test_enable_hold())
 
 `OZK_TB_TEST("gain", test_identify(1'b1))
+
+`include "ozk_tb_test_job_errors.svh"
+`OZK_TB_TEST("job_errors", test_job_errors())
+
 `OZK_TB_TEST("linear", test_identify(1'b0))
 
 `include "ozk_tb_test_narrowband.svh"
