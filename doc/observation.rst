@@ -399,8 +399,16 @@ Gain and loop gain extremes
 
 A fourth pass reads all N samples at D and the refined fraction, again with
 c = 1, so ``obs_pair`` carries the filter output ``y_norm`` unchanged. Every
-sample whose ``use_sample`` bit is set enters the sums and the ratio check.
-Both take their operands at 16 bits, as the refinement passes do.
+sample whose ``use_sample`` bit is set enters the gain sums and the ratio
+check.
+
+The complex gain is ``g = S / E`` with the exact integer sums
+
+``S_I = sum (y_I yd_I + y_Q yd_Q)``, ``S_Q = sum (y_Q yd_I - y_I yd_Q)`` and
+``E = sum (yd_I^2 + yd_Q^2)``,
+
+held in 48 bits. The sums take their operands at 16 bits, as the refinement
+passes do.
 
 =========  ====================================  ==============  ========
 Operand    Taken from                            Format          1.0
@@ -409,45 +417,62 @@ Operand    Taken from                            Format          1.0
 ``yd``     ``ref_pair >> 1``, the REF sample     signed 16 bits  32768
 =========  ====================================  ==============  ========
 
-The complex gain is ``g = S / E`` with the exact integer sums
+The loop gain extremes are
 
-``S_I = sum (y_I yd_I + y_Q yd_Q)``, ``S_Q = sum (y_Q yd_I - y_I yd_Q)`` and
-``E = sum (yd_I^2 + yd_Q^2)``,
+``Jmin = min |y_norm| / (|g| |yd|)`` and ``Jmax = max |y_norm| / (|g| |yd|)``
 
-held in 48 bits. On the same pass the ratio ``|y| / |yd|`` of every sample
-whose ``|yd|`` reaches ``i_amp_threshold`` (Q1.15, latched at
-``i_align_start``) is formed, and the smallest and largest ratio are kept.
-Normalized by ``|g|``, they give
+over the samples with ``|yd|`` at or above ``i_amp_threshold`` (Q1.15,
+latched at ``i_align_start``), with ``y_norm`` at its full 18 bits.
+``ozk_ilc_step`` takes them for the automatic step. The pass finds the
+sample of each extreme by its squared ratio, which needs no square root per
+sample, and computes the ratio of those two samples in FP32 at the end. The
+arithmetic below defines every bit of c, Jmin and Jmax, with ``>>`` an
+arithmetic shift right (floor).
 
-``Jmin = min |y| / (|g| |yd|)`` and ``Jmax = max |y| / (|g| |yd|)``,
+Squares of one sample
+^^^^^^^^^^^^^^^^^^^^^
 
-which ``ozk_ilc_step`` takes for the automatic step. The arithmetic below
-defines every bit of c, Jmin and Jmax, with ``>>`` an arithmetic shift right
-(floor).
+#. ``Y2 = y_I^2 + y_Q^2`` from the 18-bit ``obs_pair`` (Q2.16) and
+   ``D2 = yd_I^2 + yd_Q^2`` from the REF sample (Q1.15). Both are exact, Y2 in
+   36 bits and D2 in 32 bits.
+#. The sample is taken when ``D2 >= thr^2`` and ``D2 > 0``, with ``thr``
+   the threshold. This is ``|yd| >= thr`` without rounding.
 
-Ratio of one sample
-^^^^^^^^^^^^^^^^^^^
+Each 18-bit part is split as ``y = 4 h + l`` with ``h = y >> 2`` and
+``l = y mod 4``, so that Y2 is formed from 16 x 16 products as
+``16 (h_I^2 + h_Q^2) + 8 (h_I l_I + h_Q l_Q) + l_I^2 + l_Q^2``.
 
-#. ``a = mag(y)`` and ``b = mag(yd)``, each the CORDIC magnitude of the
-   interface specification (Magnitude) on the 16-bit operand. The clamp to
-   65535 never acts at this width.
-#. The sample is taken when ``b >= i_amp_threshold`` and ``b > 0``.
-#. ``la`` and ``lb`` are the bit positions of the leading ones of a and b.
-   The mantissas ``A = a << (15 - la)`` and ``B = b << (15 - lb)`` are 16 bits
-   wide with the top bit set.
+Choice of the extremes
+^^^^^^^^^^^^^^^^^^^^^^
+
+The samples are ordered by a key that approximates ``Y2 / D2``.
+
+#. ``ly`` and ``ld`` are the bit positions of the leading ones of Y2 and
+   D2. The mantissas ``A`` and ``B`` are the top 16 bits of
+   ``Y2 << (35 - ly)`` and ``D2 << (35 - ld)`` in 36 bits, rounded down. A is
+   0 when Y2 is 0.
 #. ``R`` is the reciprocal of B from ``ozk_recip`` (next section).
-#. ``p = A * (R >> 1)``, which lies in [2^29, 2^31).
-#. The ratio is kept as a positive FP32 word with a truncated fraction. It is
-   ``(122 + la - lb) * 2^23 + ((p >> 7) mod 2^23)`` when ``p >= 2^30`` and
-   ``(121 + la - lb) * 2^23 + ((p >> 6) mod 2^23)`` otherwise, and stands for
-   ``|y| / |yd| / 64`` with both at 1.0 = 1. A sample with ``a = 0`` gives
-   the word 0.
-#. The smallest and largest word of the pass over both lanes are kept. A
+#. ``p = A * (R >> 1)``, which lies in [2^29, 2^31) when Y2 is not 0.
+#. The key is a positive FP32 word with a truncated fraction. It is
+   ``(127 + ly - ld) * 2^23 + ((p >> 7) mod 2^23)`` when ``p >= 2^30`` and
+   ``(126 + ly - ld) * 2^23 + ((p >> 6) mod 2^23)`` otherwise. A sample with
+   ``Y2 = 0`` has the key 0.
+#. Each lane keeps the smallest and the largest key of the pass with the Y2
+   and D2 of their sample. A key replaces the kept one only when it is
+   strictly smaller (or larger), so the earlier sample wins a tie. A
    positive FP32 word orders like an unsigned integer.
+#. Between the lanes, lane 1 is taken only when its key is strictly smaller
+   (or larger) than that of lane 0.
 
-For example, ``a = 460`` and ``b = 1030`` give ``B = 32960``, ``R = 65154``,
-``A = 58880``, ``p = 1918133760`` and the word ``0x3C64A8CC``, which is
-0.8932006 / 64 against the exact 0.8932039 / 64.
+For example, ``y = 1843 - 517j`` and ``yd = 1000 - 260j`` give
+``Y2 = 3663938``, ``D2 = 1067600``, ``A = 57249``, ``B = 33362``,
+``R = 64368``, ``p = 1842501816`` and the key ``0x405BA4B1``, which is
+3.4319270 against the exact ``Y2 / D2`` of 3.4319389.
+
+The key lies between ``(1 - 7 * 2^-16) Y2 / D2`` and
+``(1 + 2 * 2^-16) Y2 / D2``. Two samples whose ratios differ by less than
+about 7e-5 can therefore be ordered wrongly, and only then does the result
+come from a sample other than the extreme of the definition.
 
 Reciprocal
 ^^^^^^^^^^
@@ -465,10 +490,10 @@ Reciprocal
 FP32 steps
 ^^^^^^^^^^
 
-The sums go to FP32 through ``ozk_fp_from_fixed``, and each step below is one
-operation rounded under the FP32 rules of the solver document (FP32
+The integers go to FP32 through ``ozk_fp_from_fixed``, and each step below is
+one operation rounded under the FP32 rules of the solver document (FP32
 arithmetic). E enters with a factor of 64, so k, c and ``|c|`` carry it until
-the output, and it cancels against the 1/64 of the ratio words.
+the output. The ratios enter with a factor of 1/64, which cancels it.
 
 #. ``Sr = S_I * 2^-29``, ``Si = S_Q * 2^-29`` and ``Ef = E * 2^-24``, each
    rounded once from the exact integer.
@@ -478,34 +503,49 @@ the output, and it cancels against the 1/64 of the ratio words.
 #. ``k = Ef * (r * r)``.
 #. ``c_I = Sr * k`` and ``c_Q = Si * (-k)``.
 #. ``m = Ef * r``, which is 64 ``|c|``.
-#. ``Jmin = low * m`` and ``Jmax = high * m``, with ``low`` and ``high`` the
-   kept ratio words.
+#. For the sample of the smallest key, ``q = Y2 * 2^-32`` and
+   ``d = D2 * 2^-18``, each rounded once from the exact integer, which are
+   ``|y_norm|^2`` and ``(64 |yd|)^2``. Then ``t = q * d`` and
+   ``low = q * rsqrt(t)``, which is ``|y_norm| / (64 |yd|)``. A zero t is
+   replaced by 1.0 before the square root, so the program keeps its length.
+   This happens only when q is 0, and ``low`` is then 0.
+#. ``high`` is formed in the same way from the sample of the largest key.
+#. ``Jmin = low * m`` and ``Jmax = high * m``.
 
 ``rsqrt`` is ``ozk_fp_rsqrt`` of the solver document (Reciprocal square
-root). With ``e`` the exponent field of P and ``f`` its top seven fraction
-bits, the table is indexed by ``{e mod 2, f}`` and holds
+root). With ``e`` the exponent field of its operand and ``f`` the top seven
+fraction bits, the table is indexed by ``{e mod 2, f}`` and holds
 
 ``seed = min(255, round(256 (2 / sqrt(v) - 1)))`` with
 ``v = 1 + (f + 0.5) / 128``, doubled when e is even.
 
 The start value is the FP32 word with exponent field ``(380 - e) >> 1`` and
 fraction ``seed * 2^15``. Two Newton steps
-``y = y * (1.5 - (P/2) * (y * y))`` follow, every operation rounded.
-``scripts/gen_rsqrt_seed.py`` generates the table.
+``y = y * (1.5 - (x/2) * (y * y))`` follow for the operand x, every
+operation rounded. ``scripts/gen_rsqrt_seed.py`` generates the table.
 
 The results are converted by ``ozk_fp_to_fixed`` with 12 fraction bits,
 rounded to nearest with ties to even and saturated to 31 bits, and then
 limited to their own formats. Because ``c_I`` and ``c_Q`` carry the factor
-of 64, 12 fraction bits give Q6.18 for them.
+of 64, 12 fraction bits give Q6.18 for them. The FP32 steps of ``low`` and
+``high`` add a relative error of a few parts in 10^7, so Jmin and Jmax
+differ from the ratio of their sample by little more than the Q4.12
+rounding.
 
 ==============  =================  =============================================
 Result          Format             Rounding and limit
 ==============  =================  =============================================
 S_I, S_Q, E     signed, 48 bits    exact
-ratio words     FP32               fraction truncated
+Y2, D2          unsigned, 36 and   exact
+                32 bits
+keys            FP32               fraction truncated
 c_I, c_Q        signed Q6.18       nearest even, saturated to 24 bits
 Jmin, Jmax      unsigned Q4.12     nearest even, saturated to 65535
 ==============  =================  =============================================
+
+The ratio pipeline takes 11 clocks from ``obs_pair`` to the kept keys, and
+the 32-clock drain after the pass covers it. The FP32 program runs 29 steps,
+of which the two extremes take 10, including two square roots of 50 clocks.
 
 Results
 ~~~~~~~

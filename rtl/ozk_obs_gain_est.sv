@@ -30,36 +30,50 @@ module ozk_obs_gain_est
 );
 
   localparam int LANES = 2;
-  localparam int LEAD_W = $clog2(MAG_W);
-  localparam int EXP_DIFF_W = LEAD_W + 2;
+  localparam int OPERAND_W = 16;
+  localparam int LOW_BITS = ADAPT_W - OPERAND_W;
+  localparam int MULT_W = 2 * OPERAND_W;
+  localparam int CROSS_W = OPERAND_W + LOW_BITS + 1;
+  localparam int REST_W = CROSS_W + 5;
+  localparam int SQUARE_W = 2 * ADAPT_W;
+  localparam int REF_POWER_W = MULT_W;
+  localparam int LEAD_W = $clog2(SQUARE_W);
+  localparam int EXP_DIFF_W = LEAD_W + 1;
   localparam int RECIP_W = 17;
-  localparam int MULT_W = 2 * MAG_W;
-  localparam int RATIO_W = 31;
+  localparam int KEY_W = 31;
   localparam int SUM_W = 48;
   localparam int FIXED_W = 31;
   localparam int FIXED_FRAC = 12;
   localparam int OUTPUT_SCALE_LOG2 = 6;
+  localparam int LANE_LATENCY = 11;
 
-  // y and yd are taken as 16-bit operands, y with 1.0 at 2^14 and yd at 2^15
+  // the sums come from 16-bit operands, y with 1.0 at 2^14 and yd at 2^15
   localparam int Y_FRAC = 14;
   localparam int YD_FRAC = 15;
   localparam logic signed [FP_EXP_W-1:0] CORR_SCALE = FP_EXP_W'(-(Y_FRAC + YD_FRAC));
   localparam logic signed [FP_EXP_W-1:0] ENERGY_SCALE = FP_EXP_W'(OUTPUT_SCALE_LOG2 - 2 * YD_FRAC);
 
-  // ratio |y| / |yd| / 64 is formed directly as a positive FP32 word
-  localparam int RATIO_BIAS = FP_BIAS + YD_FRAC - Y_FRAC - OUTPUT_SCALE_LOG2 - 1;
+  // |y|^2 and (64 |yd|)^2, so the square root of their ratio is |y| / |yd| / 64
+  localparam logic signed [FP_EXP_W-1:0] SQUARE_SCALE = FP_EXP_W'(-2 * (Y_FRAC + LOW_BITS));
+  localparam logic signed [FP_EXP_W-1:0] REF_SCALE = FP_EXP_W'(2 * OUTPUT_SCALE_LOG2 - 2 * YD_FRAC);
+
+  typedef logic [SQUARE_W-1:0] square_t;
+  typedef logic [REF_POWER_W-1:0] power_t;
+  typedef logic [KEY_W-1:0] key_t;
 
   typedef struct packed {
     logic take;
-    logic y_zero;
+    logic zero;
     logic signed [EXP_DIFF_W-1:0] exponent;
-    mag_t y_mant;
+    logic [OPERAND_W-1:0] mant;
+    square_t square;
+    power_t power;
   } side_t;
 
-  function automatic logic [LEAD_W-1:0] lead_one(input mag_t value);
+  function automatic logic [LEAD_W-1:0] lead_one(input square_t value);
     logic [LEAD_W-1:0] index;
     index = '0;
-    for (int bit_index = 0; bit_index < MAG_W; bit_index++) begin
+    for (int bit_index = 0; bit_index < SQUARE_W; bit_index++) begin
       if (value[bit_index]) begin
         index = LEAD_W'(bit_index);
       end
@@ -67,72 +81,117 @@ module ozk_obs_gain_est
     return index;
   endfunction
 
-  logic [LANES-1:0][RATIO_W-1:0] low_r;
-  logic [LANES-1:0][RATIO_W-1:0] high_r;
+  power_t threshold_square_r;
+
+  always_ff @(posedge i_clk) begin
+    threshold_square_r <= i_threshold * i_threshold;
+  end
+
   logic [LANES-1:0] seen_r;
+  key_t [LANES-1:0] low_r;
+  key_t [LANES-1:0] high_r;
+  square_t [LANES-1:0] low_square_r;
+  square_t [LANES-1:0] high_square_r;
+  power_t [LANES-1:0] low_power_r;
+  power_t [LANES-1:0] high_power_r;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
 
-    // magnitudes
-    iq_t y;
-    iq_t yd;
-    mag_t y_mag;
-    mag_t yd_mag;
-    logic [CORDIC_LATENCY-1:0] valid_r;
+    // squares of y in three parts, y = 4 h + l, and of yd
+    logic signed [OPERAND_W-1:0] y_high[2];
+    logic [LOW_BITS-1:0] y_low[2];
+    logic signed [OPERAND_W-1:0] yd[2];
+    logic [1:0] valid_r;
+    logic signed [MULT_W-1:0] high_part_r[2];
+    logic signed [CROSS_W-1:0] cross_r[2];
+    logic [2*LOW_BITS-1:0] low_bits_r[2];
+    logic signed [MULT_W-1:0] ref_part_r[2];
 
-    assign y.i  = SAMPLE_W'(i_obs_pair[lane].i >>> 2);
-    assign y.q  = SAMPLE_W'(i_obs_pair[lane].q >>> 2);
-    assign yd.i = SAMPLE_W'(i_ref_pair[lane].i >>> 1);
-    assign yd.q = SAMPLE_W'(i_ref_pair[lane].q >>> 1);
-
-    ozk_cordic_mag u_y_mag (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_sample(y),
-        .o_mag   (y_mag)
-    );
-
-    ozk_cordic_mag u_yd_mag (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_sample(yd),
-        .o_mag   (yd_mag)
-    );
+    assign y_high[0] = OPERAND_W'(i_obs_pair[lane].i >>> LOW_BITS);
+    assign y_high[1] = OPERAND_W'(i_obs_pair[lane].q >>> LOW_BITS);
+    assign y_low[0]  = i_obs_pair[lane].i[LOW_BITS-1:0];
+    assign y_low[1]  = i_obs_pair[lane].q[LOW_BITS-1:0];
+    assign yd[0]     = OPERAND_W'(i_ref_pair[lane].i >>> 1);
+    assign yd[1]     = OPERAND_W'(i_ref_pair[lane].q >>> 1);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         valid_r <= '0;
       end else begin
-        valid_r <= {valid_r[CORDIC_LATENCY-2:0], i_enable && i_valid && i_use_sample[lane]};
+        valid_r <= {valid_r[0], i_enable && i_valid && i_use_sample[lane]};
       end
     end
 
-    // leading ones, then normalized mantissas
-    mag_t y_mag_r;
-    mag_t yd_mag_r;
-    logic [LEAD_W-1:0] y_lead_r;
-    logic [LEAD_W-1:0] yd_lead_r;
+    always_ff @(posedge i_clk) begin
+      for (int part = 0; part < 2; part++) begin
+        high_part_r[part] <= y_high[part] * y_high[part];
+        cross_r[part] <= y_high[part] * $signed({1'b0, y_low[part]});
+        low_bits_r[part] <= y_low[part] * y_low[part];
+        ref_part_r[part] <= yd[part] * yd[part];
+      end
+    end
+
+    // sums of the parts, |y|^2 = 16 H + rest
+    logic [2*LOW_BITS:0] low_sum;
+    power_t high_sum_r;
+    logic signed [REST_W-1:0] rest_r;
+    power_t ref_sum_r;
+
+    assign low_sum = (2 * LOW_BITS + 1)'(low_bits_r[0]) + (2 * LOW_BITS + 1)'(low_bits_r[1]);
+
+    always_ff @(posedge i_clk) begin
+      high_sum_r <= $unsigned(high_part_r[0]) + $unsigned(high_part_r[1]);
+      rest_r <= ((REST_W'(cross_r[0]) + REST_W'(cross_r[1])) <<< 3) + REST_W'(low_sum);
+      ref_sum_r <= $unsigned(ref_part_r[0]) + $unsigned(ref_part_r[1]);
+    end
+
+    // |y|^2 / 16 lies in [0, 2^31], so a 32-bit add is exact
+    square_t square_r;
+    power_t power_r;
     logic take_r;
-    mag_t yd_mant_r;
+
+    always_ff @(posedge i_clk) begin
+      square_r <= {high_sum_r + REF_POWER_W'(rest_r >>> 4), rest_r[3:0]};
+      power_r  <= ref_sum_r;
+      take_r   <= valid_r[1] && ref_sum_r >= threshold_square_r && ref_sum_r != '0;
+    end
+
+    // leading ones, then 16-bit mantissas cut from the exact squares
+    square_t square_d_r;
+    power_t power_d_r;
+    logic [LEAD_W-1:0] square_lead_r;
+    logic [LEAD_W-1:0] power_lead_r;
+    logic take_d_r;
+    logic [OPERAND_W-1:0] power_mant_r;
     side_t side_r;
+    // only the top bits of the normalized squares are kept
+    /* verilator lint_off UNUSEDSIGNAL */
+    square_t square_shifted;
+    square_t power_shifted;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     always_ff @(posedge i_clk) begin
-      y_mag_r <= y_mag;
-      yd_mag_r <= yd_mag;
-      y_lead_r <= lead_one(y_mag);
-      yd_lead_r <= lead_one(yd_mag);
-      take_r <= valid_r[CORDIC_LATENCY-1] && yd_mag >= i_threshold && yd_mag != '0;
+      square_d_r <= square_r;
+      power_d_r <= power_r;
+      square_lead_r <= lead_one(square_r);
+      power_lead_r <= lead_one(SQUARE_W'(power_r));
+      take_d_r <= take_r;
     end
+
+    assign square_shifted = square_d_r << (LEAD_W'(SQUARE_W - 1) - square_lead_r);
+    assign power_shifted  = SQUARE_W'(power_d_r) << (LEAD_W'(SQUARE_W - 1) - power_lead_r);
 
     always_ff @(posedge i_clk) begin
-      yd_mant_r <= yd_mag_r << (LEAD_W'(MAG_W - 1) - yd_lead_r);
-      side_r.y_mant <= y_mag_r << (LEAD_W'(MAG_W - 1) - y_lead_r);
-      side_r.exponent <= EXP_DIFF_W'(y_lead_r) - EXP_DIFF_W'(yd_lead_r);
-      side_r.y_zero <= y_mag_r == '0;
-      side_r.take <= take_r;
+      power_mant_r <= power_shifted[SQUARE_W-1-:OPERAND_W];
+      side_r.mant <= square_shifted[SQUARE_W-1-:OPERAND_W];
+      side_r.exponent <= EXP_DIFF_W'(square_lead_r) - EXP_DIFF_W'(power_lead_r);
+      side_r.zero <= square_d_r == '0;
+      side_r.take <= take_d_r;
+      side_r.square <= square_d_r;
+      side_r.power <= power_d_r;
     end
 
-    // y / yd through the table reciprocal
+    // ratio of the squares through the table reciprocal, kept as a positive FP32 word
     logic [RECIP_W-1:0] recip;
     side_t recip_side;
 
@@ -141,7 +200,7 @@ module ozk_obs_gain_est
     ) u_recip (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_mant (yd_mant_r),
+        .i_mant (power_mant_r),
         .i_side (side_r),
         .o_recip(recip),
         .o_side (recip_side)
@@ -151,48 +210,57 @@ module ozk_obs_gain_est
     // product bits lie below the FP32 fraction.
     /* verilator lint_off UNUSEDSIGNAL */
     logic [MULT_W-1:0] product_r;
+    side_t product_side_r;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic product_zero_r;
-    logic product_take_r;
-    logic signed [EXP_DIFF_W-1:0] product_exponent_r;
-    logic [RATIO_W-1:0] ratio_r;
-    logic ratio_take_r;
+    key_t key_r;
+    logic key_take_r;
+    square_t key_square_r;
+    power_t key_power_r;
 
     always_ff @(posedge i_clk) begin
-      product_r <= recip_side.y_mant * MAG_W'(recip >> 1);
-      product_zero_r <= recip_side.y_zero;
-      product_take_r <= recip_side.take;
-      product_exponent_r <= recip_side.exponent;
+      product_r <= recip_side.mant * OPERAND_W'(recip >> 1);
+      product_side_r <= recip_side;
     end
 
     always_ff @(posedge i_clk) begin
-      ratio_take_r <= product_take_r;
-      if (product_zero_r) begin
-        ratio_r <= '0;
+      key_take_r   <= product_side_r.take;
+      key_square_r <= product_side_r.square;
+      key_power_r  <= product_side_r.power;
+      if (product_side_r.zero) begin
+        key_r <= '0;
       end else if (product_r[MULT_W-2]) begin
-        ratio_r <= {
-          FP_EXP_W'(RATIO_BIAS + 1) + FP_EXP_W'(product_exponent_r), product_r[MULT_W-3-:FP_FRAC_W]
+        key_r <= {
+          FP_EXP_W'(FP_BIAS) + FP_EXP_W'(product_side_r.exponent), product_r[MULT_W-3-:FP_FRAC_W]
         };
       end else begin
-        ratio_r <= {
-          FP_EXP_W'(RATIO_BIAS) + FP_EXP_W'(product_exponent_r), product_r[MULT_W-4-:FP_FRAC_W]
+        key_r <= {
+          FP_EXP_W'(FP_BIAS - 1) + FP_EXP_W'(product_side_r.exponent),
+          product_r[MULT_W-4-:FP_FRAC_W]
         };
       end
     end
 
-    // a positive FP32 word orders like an integer
+    // a positive FP32 word orders like an integer, and the earlier sample wins a tie
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || i_clear) begin
         seen_r[lane] <= 1'b0;
-        low_r[lane]  <= FP_MAX[RATIO_W-1:0];
+        low_r[lane] <= FP_MAX[KEY_W-1:0];
         high_r[lane] <= '0;
-      end else if (ratio_take_r) begin
+        low_square_r[lane] <= '0;
+        low_power_r[lane] <= '0;
+        high_square_r[lane] <= '0;
+        high_power_r[lane] <= '0;
+      end else if (key_take_r) begin
         seen_r[lane] <= 1'b1;
-        if (ratio_r < low_r[lane]) begin
-          low_r[lane] <= ratio_r;
+        if (key_r < low_r[lane]) begin
+          low_r[lane] <= key_r;
+          low_square_r[lane] <= key_square_r;
+          low_power_r[lane] <= key_power_r;
         end
-        if (ratio_r > high_r[lane]) begin
-          high_r[lane] <= ratio_r;
+        if (key_r > high_r[lane]) begin
+          high_r[lane] <= key_r;
+          high_square_r[lane] <= key_square_r;
+          high_power_r[lane] <= key_power_r;
         end
       end
     end
@@ -210,7 +278,7 @@ module ozk_obs_gain_est
     OP_END
   } op_e;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     R_SRE,
     R_SIM,
     R_ENERGY,
@@ -221,6 +289,10 @@ module ozk_obs_gain_est
     R_CRE,
     R_CIM,
     R_CMAG,
+    R_LOW_NUM,
+    R_LOW_DEN,
+    R_HIGH_NUM,
+    R_HIGH_DEN,
     R_LOW,
     R_HIGH,
     R_JMIN,
@@ -243,10 +315,10 @@ module ozk_obs_gain_est
     out_e out;
   } step_t;
 
-  localparam int STEPS = 20;
+  localparam int STEPS = 30;
   localparam int PROGRAM_W = $clog2(STEPS);
 
-  // c = E conj(S) / |S|^2 and J = (|y| / |yd|) |c|, both scaled by 64 until the output
+  // c = 64 E conj(S) / |S|^2 until the output, and J = (|y| / (64 |yd|)) (64 |c|)
   function automatic step_t program_step(input logic [PROGRAM_W-1:0] index);
     step_t entry;
     entry = '{op: OP_END, a: R_SRE, b: R_SRE, dst: R_SRE, negate: 1'b0, out: OUT_GAIN_I};
@@ -264,12 +336,22 @@ module ozk_obs_gain_est
       PROGRAM_W'(10): entry = '{OP_MUL, R_SRE, R_SCALE, R_CRE, 1'b0, OUT_GAIN_I};
       PROGRAM_W'(11): entry = '{OP_MUL, R_SIM, R_SCALE, R_CIM, 1'b1, OUT_GAIN_I};
       PROGRAM_W'(12): entry = '{OP_MUL, R_ENERGY, R_RSQRT, R_CMAG, 1'b0, OUT_GAIN_I};
-      PROGRAM_W'(13): entry = '{OP_MUL, R_LOW, R_CMAG, R_JMIN, 1'b0, OUT_GAIN_I};
-      PROGRAM_W'(14): entry = '{OP_MUL, R_HIGH, R_CMAG, R_JMAX, 1'b0, OUT_GAIN_I};
-      PROGRAM_W'(15): entry = '{OP_TO, R_CRE, R_CRE, R_CRE, 1'b0, OUT_GAIN_I};
-      PROGRAM_W'(16): entry = '{OP_TO, R_CIM, R_CIM, R_CIM, 1'b0, OUT_GAIN_Q};
-      PROGRAM_W'(17): entry = '{OP_TO, R_JMIN, R_JMIN, R_JMIN, 1'b0, OUT_JMIN};
-      PROGRAM_W'(18): entry = '{OP_TO, R_JMAX, R_JMAX, R_JMAX, 1'b0, OUT_JMAX};
+      PROGRAM_W'(13): entry = '{OP_FROM, R_LOW_NUM, R_LOW_NUM, R_LOW_NUM, 1'b0, OUT_GAIN_I};
+      PROGRAM_W'(14): entry = '{OP_FROM, R_LOW_DEN, R_LOW_DEN, R_LOW_DEN, 1'b0, OUT_GAIN_I};
+      PROGRAM_W'(15): entry = '{OP_MUL, R_LOW_NUM, R_LOW_DEN, R_TEMP, 1'b0, OUT_GAIN_I};
+      PROGRAM_W'(16): entry = '{OP_RSQRT, R_TEMP, R_TEMP, R_TEMP, 1'b0, OUT_GAIN_I};
+      PROGRAM_W'(17): entry = '{OP_MUL, R_LOW_NUM, R_TEMP, R_LOW, 1'b0, OUT_GAIN_I};
+      PROGRAM_W'(18): entry = '{OP_FROM, R_HIGH_NUM, R_HIGH_NUM, R_HIGH_NUM, 1'b0, OUT_GAIN_I};
+      PROGRAM_W'(19): entry = '{OP_FROM, R_HIGH_DEN, R_HIGH_DEN, R_HIGH_DEN, 1'b0, OUT_GAIN_I};
+      PROGRAM_W'(20): entry = '{OP_MUL, R_HIGH_NUM, R_HIGH_DEN, R_TEMP, 1'b0, OUT_GAIN_I};
+      PROGRAM_W'(21): entry = '{OP_RSQRT, R_TEMP, R_TEMP, R_TEMP, 1'b0, OUT_GAIN_I};
+      PROGRAM_W'(22): entry = '{OP_MUL, R_HIGH_NUM, R_TEMP, R_HIGH, 1'b0, OUT_GAIN_I};
+      PROGRAM_W'(23): entry = '{OP_MUL, R_LOW, R_CMAG, R_JMIN, 1'b0, OUT_GAIN_I};
+      PROGRAM_W'(24): entry = '{OP_MUL, R_HIGH, R_CMAG, R_JMAX, 1'b0, OUT_GAIN_I};
+      PROGRAM_W'(25): entry = '{OP_TO, R_CRE, R_CRE, R_CRE, 1'b0, OUT_GAIN_I};
+      PROGRAM_W'(26): entry = '{OP_TO, R_CIM, R_CIM, R_CIM, 1'b0, OUT_GAIN_Q};
+      PROGRAM_W'(27): entry = '{OP_TO, R_JMIN, R_JMIN, R_JMIN, 1'b0, OUT_JMIN};
+      PROGRAM_W'(28): entry = '{OP_TO, R_JMAX, R_JMAX, R_JMAX, 1'b0, OUT_JMAX};
       default: ;
     endcase
     return entry;
@@ -282,6 +364,7 @@ module ozk_obs_gain_est
   fp32_t regs_r[R_JMAX+1];
   fp32_t operand_a;
   fp32_t operand_b;
+  fp32_t rsqrt_operand;
   logic result_valid;
   fp32_t result;
   logic signed [SUM_W-1:0] from_data;
@@ -302,19 +385,67 @@ module ozk_obs_gain_est
   logic fixed_valid;
   logic signed [FIXED_W-1:0] fixed_result;
 
+  // extremes of both lanes, merged on the solve clock with lane 0 winning a tie
+  square_t low_square_sel_r;
+  power_t low_power_sel_r;
+  square_t high_square_sel_r;
+  power_t high_power_sel_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_solve) begin
+      if (low_r[1] < low_r[0]) begin
+        low_square_sel_r <= low_square_r[1];
+        low_power_sel_r  <= low_power_r[1];
+      end else begin
+        low_square_sel_r <= low_square_r[0];
+        low_power_sel_r  <= low_power_r[0];
+      end
+      if (high_r[1] > high_r[0]) begin
+        high_square_sel_r <= high_square_r[1];
+        high_power_sel_r  <= high_power_r[1];
+      end else begin
+        high_square_sel_r <= high_square_r[0];
+        high_power_sel_r  <= high_power_r[0];
+      end
+      o_extremes_valid <= seen_r != '0;
+    end
+  end
+
   assign step = program_step(step_r);
   assign operand_a = regs_r[step.a];
   assign operand_b = step.negate ? fp_negate(regs_r[step.b]) : regs_r[step.b];
 
+  // A zero operand goes to the square root as 1.0, which keeps the program
+  // length fixed. It occurs only for a ratio with a zero |y|^2, so the ratio stays zero.
+  assign rsqrt_operand = fp_is_zero(operand_a) ? FP_ONE : operand_a;
+
   always_comb begin
     from_data  = i_corr_i;
     from_scale = CORR_SCALE;
-    if (step.a == R_SIM) begin
-      from_data = i_corr_q;
-    end else if (step.a == R_ENERGY) begin
-      from_data  = i_energy;
-      from_scale = ENERGY_SCALE;
-    end
+    case (step.a)
+      R_SIM:   from_data = i_corr_q;
+      R_ENERGY: begin
+        from_data  = i_energy;
+        from_scale = ENERGY_SCALE;
+      end
+      R_LOW_NUM: begin
+        from_data  = SUM_W'(low_square_sel_r);
+        from_scale = SQUARE_SCALE;
+      end
+      R_LOW_DEN: begin
+        from_data  = SUM_W'(low_power_sel_r);
+        from_scale = REF_SCALE;
+      end
+      R_HIGH_NUM: begin
+        from_data  = SUM_W'(high_square_sel_r);
+        from_scale = SQUARE_SCALE;
+      end
+      R_HIGH_DEN: begin
+        from_data  = SUM_W'(high_power_sel_r);
+        from_scale = REF_SCALE;
+      end
+      default: ;
+    endcase
   end
 
   always_comb begin
@@ -377,13 +508,8 @@ module ozk_obs_gain_est
     end
   end
 
-  // register file, lane extremes merged on the solve clock
   always_ff @(posedge i_clk) begin
-    if (i_solve) begin
-      regs_r[R_LOW] <= {1'b0, low_r[0] < low_r[1] ? low_r[0] : low_r[1]};
-      regs_r[R_HIGH] <= {1'b0, high_r[0] > high_r[1] ? high_r[0] : high_r[1]};
-      o_extremes_valid <= seen_r != '0;
-    end else if (running_r && result_valid && step.op != OP_TO) begin
+    if (running_r && result_valid && step.op != OP_TO) begin
       regs_r[step.dst] <= result;
     end
   end
@@ -457,7 +583,7 @@ module ozk_obs_gain_est
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(issue_r && step.op == OP_RSQRT),
-      .i_data (operand_a),
+      .i_data (rsqrt_operand),
       .o_ready(rsqrt_ready),
       .o_valid(rsqrt_valid),
       .o_data (rsqrt_result)
@@ -483,6 +609,21 @@ module ozk_obs_gain_est
   a_rsqrt_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue_r && step.op == OP_RSQRT |-> rsqrt_ready);
+
+  // the extremes must be final when the solve takes them
+  logic sample_entry;
+  logic [LANE_LATENCY-1:0] in_flight_r;
+
+  assign sample_entry = i_enable && i_valid && i_use_sample != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) in_flight_r <= '0;
+    else in_flight_r <= {in_flight_r[LANE_LATENCY-2:0], sample_entry};
+  end
+
+  a_lanes_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_solve |-> !sample_entry && in_flight_r == '0);
 `endif
 
 endmodule

@@ -1317,6 +1317,59 @@ def test_gain_no_extremes(sim, workdir, rng):
     return gain_case(sim, workdir, rng, 1.5)
 
 
+def conditioned_gain_pass(sums, l_reps, position):
+    """y_norm of the gain pass as Q2.16 integers, by the datapath of the stream with c = 1."""
+    n = len(sums)
+    delay, fraction = position >> 16, position & 0xFFFF
+    words = np.rint(farrow_taps(fraction) * 8192).astype(np.int64)
+    index = np.arange(n)
+    parts = []
+    for part in (0, 1):
+        scaled = ((sums[:, part].astype(np.int64) << 3) + (l_reps >> 1)) >> int(np.log2(l_reps))
+        total = np.zeros(n, np.int64)
+        for word, offset in zip(words, FARROW_OFFSETS):
+            total += (word * scaled[(index + delay + offset) % n]) >> 4
+        parts.append(np.clip((total + 256) >> 9, -(1 << 17), (1 << 17) - 1))
+    return parts[0], parts[1]
+
+
+def test_gain_exact(sim, workdir, rng):
+    """Jmin and Jmax against min and max of |y_norm| / (|g| |yd|) at the estimated alignment.
+
+    y_norm keeps its 18 bits, |yd| is compared exactly with a threshold of 1024, and g is the
+    gain of the 16-bit sums the unit uses for c."""
+    threshold_lsb = 1024
+    tau = 17.61
+
+    def plant(x):
+        return 0.9 * np.exp(0.4j) * x * (1 - 0.15 * np.abs(x) ** 2)
+
+    outcome = align_run(sim, workdir, rng, tau, 8, 16, log2_l=1, noise_lsb=2.0, log2_n=11, plant=plant,
+                        extra={"amp_threshold": threshold_lsb})
+    check(outcome is not None, "no alignment")
+    position = int(round(outcome["estimate"] * 65536))
+    y_i, y_q = conditioned_gain_pass(outcome["sums"], outcome["l_reps"], position)
+    ref_i, ref_q = (np.rint(outcome["ref"].real).astype(np.int64),
+                    np.rint(outcome["ref"].imag).astype(np.int64))
+    cut_i, cut_q = y_i >> 2, y_q >> 2
+    s = np.sum(cut_i * ref_i + cut_q * ref_q) + 1j * np.sum(cut_q * ref_i - cut_i * ref_q)
+    energy = np.sum(ref_i * ref_i + ref_q * ref_q)
+    g = 2 * abs(s) / energy
+    used = ref_i * ref_i + ref_q * ref_q >= threshold_lsb * threshold_lsb
+    check(outcome["extremes"] == 1, "no gain extremes")
+    ratio = (np.abs(y_i + 1j * y_q)[used] / 65536) / (np.abs(ref_i + 1j * ref_q)[used] / REF_FULL) / g
+    jmin, jmax = ratio.min(), ratio.max()
+    got_min, got_max = outcome["jmin"] / LOOP_GAIN_ONE, outcome["jmax"] / LOOP_GAIN_ONE
+    error_min, error_max = (got_min - jmin) * LOOP_GAIN_ONE, (got_max - jmax) * LOOP_GAIN_ONE
+    FIGURES["exact extremes"] = f"{error_min:+.2f} and {error_max:+.2f} LSB"
+    check(abs(error_min) <= 1 and abs(error_max) <= 1,
+          f"Jmin {got_min:.5f} against {jmin:.5f} ({error_min:+.2f} LSB), Jmax {got_max:.5f} against"
+          f" {jmax:.5f} ({error_max:+.2f} LSB), limit 1 LSB")
+    return (f"gain, exact extremes: Jmin {got_min:.5f} against {jmin:.5f} ({error_min:+.2f} LSB), Jmax"
+            f" {got_max:.5f} against {jmax:.5f} ({error_max:+.2f} LSB), {used.sum()} samples at or above"
+            f" {threshold_lsb}")
+
+
 def farrow_figure():
     """Worst-case NMSE of the generated filter alone over the occupied band."""
     sys.dont_write_bytecode = True
@@ -1362,6 +1415,7 @@ ALIGN_TESTS = {
     "gain": test_gain,
     "gain_no_extremes": test_gain_no_extremes,
     "noise_sweep": test_noise_sweep,
+    "gain_exact": test_gain_exact,
 }
 
 
