@@ -2,8 +2,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import actuator, gmp
-from .constants import MAG_MAX
+from . import gmp
 
 
 FARROW_TAPS = np.arange(-2, 4)
@@ -146,49 +145,46 @@ def periodic_delay(x, tau):
 COND_FRAC = 16
 COND_SCALE_BITS = 3
 COND_MAX = (1 << (COND_FRAC + 1)) - 1
+FARROW_TERM_SHIFT = 4
 
 
 def condition_fixed(obs, log2_l, delay, fraction, farrow=DESIGN_FARROW):
     """y_norm of an averaged pass with c = 1 as integers, 1.0 being 65536.
 
-    The OBS sums are scaled by (S * 8 + L/2) >> log2 L, read circularly from
-    D - 2 through the Farrow with its integer weights for the Q0.16 fraction,
-    rounded half up to Q2.16 and saturated."""
+    The OBS sums are scaled by (S * 8 + L/2) >> log2 L and read circularly
+    from D - 2 through the Farrow with its integer weights for the Q0.16
+    fraction. Each product is shifted right by 4 before the sum, which is
+    then rounded half up to Q2.16 and saturated."""
     obs = np.asarray(obs)
     count = len(obs)
     words = farrow.weight_words(fraction)
-    half = farrow.weight_frac - 1
+    final = farrow.weight_frac - FARROW_TERM_SHIFT
     n = np.arange(count)
     parts = []
     for part in (obs.real, obs.imag):
         scaled = ((np.rint(part).astype(np.int64) << COND_SCALE_BITS) + ((1 << log2_l) >> 1)) >> log2_l
         acc = np.zeros(count, np.int64)
         for word, tap in zip(words, farrow.taps):
-            acc += int(word) * scaled[(n + delay + tap) % count]
-        parts.append(np.clip((acc + (1 << half)) >> farrow.weight_frac, -COND_MAX - 1, COND_MAX))
+            acc += (int(word) * scaled[(n + delay + tap) % count]) >> FARROW_TERM_SHIFT
+        parts.append(np.clip((acc + (1 << (final - 1))) >> final, -COND_MAX - 1, COND_MAX))
     return parts[0] + 1j * parts[1]
 
 
-def gain_extremes_fixed(y_norm, ref, threshold):
-    """Jmin and Jmax of the gain pass from y_norm (Q2.16 integers) and REF (Q1.15 integers).
+def pass_gain_extremes(y_norm, ref, threshold):
+    """Jmin and Jmax by their definition, min and max of |y_norm| / (|g| |yd|).
 
-    Magnitudes are those of the actuator CORDIC, the threshold is compared
-    with the REF magnitude, and the ratios are normalized by |c| = E / |S|.
-    The quotient and the normalization are exact, because their rounding
-    is not defined beyond the Q4.12 result."""
+    y_norm is the Q2.16 stream and REF the Q1.15 reference, both integers.
+    Samples with |yd| at or above the threshold count. g = S / E from the
+    sums of the gain pass, whose y operand is y_norm >> 2."""
     y_norm = np.asarray(y_norm)
     ref = np.asarray(ref)
-    ref_q216 = 2 * ref
-    power = np.sum(np.abs(ref_q216) ** 2)
-    scale = power / abs(np.sum(y_norm * np.conj(ref_q216)))
-    y_mag = actuator.cordic_mag(y_norm.real.astype(np.int64), y_norm.imag.astype(np.int64))
-    ref_mag = actuator.cordic_mag(ref.real.astype(np.int64), ref.imag.astype(np.int64))
+    y16 = (y_norm.real.astype(np.int64) >> 2) + 1j * (y_norm.imag.astype(np.int64) >> 2)
+    g = np.sum(y16 * np.conj(ref)) / np.sum(np.abs(ref) ** 2) * (32768 / 16384)
+    ref_mag = np.abs(ref)
     use = ref_mag >= threshold
     if not np.any(use):
         raise ValueError("no REF magnitude reaches the threshold")
-    if np.any(y_mag[use] >= MAG_MAX):
-        raise ValueError("a y_norm magnitude reaches the CORDIC limit")
-    ratio = (y_mag[use] / 65536.0) / (ref_mag[use] / 32768.0) * scale
+    ratio = (np.abs(y_norm[use]) / 65536.0) / (ref_mag[use] / 32768.0) / abs(g)
     return float(ratio.min()), float(ratio.max())
 
 

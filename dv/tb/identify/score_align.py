@@ -149,7 +149,7 @@ def expected_step(run, prefix, found):
     obs = identify.committed_obs(run, prefix)
     fraction = int(np.floor(found["frac"] * FRAC_ONE + 0.5))
     y_norm = adapt.condition_fixed(obs, log2_l, found["delay"], fraction)
-    return adapt.gain_extremes_fixed(y_norm, ref, AMP_THRESHOLD)
+    return adapt.pass_gain_extremes(y_norm, ref, AMP_THRESHOLD)
 
 
 def score_auto_step(run):
