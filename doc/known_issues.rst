@@ -57,13 +57,6 @@ Failing tests
        whole capture to meet the accuracy above. The whole identification
        stays within the specification's 800,000 clocks (740,112 in
        ``identify_clocks``).
-   * - ``identify_auto_step``
-     - ``CH_ALIGN_STEP`` reads 1.00098 and 0.99561 against 0.99980 and
-       0.99447 from the gain-pass arithmetic of the observation document on
-       the same captures, outside the 0.00037 quantization tolerance. The
-       observation document does not yet say whether the ratio takes y_norm
-       in Q2.16 or cut to 16 bits, nor how the quotient and the ``|c|``
-       product are rounded.
    * - ``track_drift_snr40``
      - At 40 dB ORx SNR, commanded and timer TRACK stop at -49.7 dB and
        -49.0 dB after two commits and then roll back with ``ERR_NOT_BETTER``,
@@ -188,6 +181,10 @@ Weaknesses
        period that best matches the error, because the verification capture
        overwrites REF. The check holds while the error follows x, and would
        fail on a TRACK of a well-linearized chain.
+   * - Choice of the gain extreme
+     - The gain pass orders samples by a key with 16-bit mantissas. When two
+       ratios lie within about 7e-5 of each other, the sample next to the
+       true extreme can be reported.
    * - Loop gain extremes not readable
      - Jmin and Jmax have no register, so a top-level test sees only the
        step they give and cannot tell which extreme is off.
