@@ -429,6 +429,13 @@ Global registers
      - RW
      - 0x3C23D70A
      - FP32 ratio, default 0.01 (-20 dB).
+   * - 0x0094
+     - PEAK_TOLERANCE
+     - 15:0
+     - FLOOR
+     - RW
+     - 0x8000
+     - Fraction of the live bank's verified peak power, unsigned Q0.16 (0x8000 is -3 dB). A candidate whose verified peak power is below it is rolled back with ERR_LOW_DRIVE. 0 accepts any drive.
    * - 0x0098
      - CAP_REJECTS
      - 7:0
@@ -511,9 +518,10 @@ Register notes
 ~~~~~~~~~~~~~~
 
 The job parameters (``ILC_*``, ``CAP_SETTLE`` to ``CAP_SLIP_COHERENCE``,
-``SOLVER_*``, ``TRACK_MU``, ``MARGIN``, ``NMSE_ALARM``) and the chain's
-alignment and coefficient map are latched by each unit when a job starts. A
-write during a job is accepted and takes effect at the next job.
+``SOLVER_*``, ``TRACK_MU``, ``MARGIN``, ``NMSE_ALARM``,
+``PEAK_TOLERANCE``) and the chain's alignment and coefficient map are
+latched by each unit when a job starts. A write during a job is accepted and
+takes effect at the next job.
 
 A write to ``JOB_CMD`` passes the command to the sequencer on the clock after
 the access. ``JOB`` must be a listed code and ``CHAIN`` must be below CHAINS,
@@ -550,6 +558,10 @@ never changed by a job.
 ``MARGIN`` is used by cross-multiplying the norms. A candidate is committed
 when ``CAND_ERR x LIVE_REF x M <= LIVE_ERR x CAND_REF``, with the norms of the
 verification and baseline captures.
+
+``PEAK_TOLERANCE`` compares the verified peak of a candidate with that of
+the live bank, as the sequencer description defines it. A set verified at
+lower drive is accepted on purpose by writing 0 before the job starts.
 
 ``CORR_SAT_COUNT`` shows the correlator's count of samples in which at least
 one column value saturated. It covers the last correlator run of IDENTIFY or
@@ -1052,6 +1064,7 @@ o_auto_track        out    1                           ``AUTO_CTRL.TRACK``
 o_auto_monitor      out    1                           ``AUTO_CTRL.MONITOR``
 o_auto_chains       out    CHAINS                      ``AUTO_CTRL.CHAINS``
 o_nmse_alarm        out    fp32_t                      ``NMSE_ALARM``
+o_peak_tolerance    out    16                          ``PEAK_TOLERANCE``
 o_peak_limit        out    CHAINS x mag_t              ``CH_PEAK_LIMIT``
 o_branch_cfg        out    CHAINS x BRANCHES           ``CH_BRANCH_CFG`` as ``branch_cfg_t``
 o_coeff_map         out    CHAINS x 32                 ``CH_COEFF_MAP`` as ``coeff_map_t``

@@ -372,7 +372,8 @@ package ozk_pkg;
     ERR_STROBE_TIMEOUT = 5'd14,
     ERR_LUT_SATURATED = 5'd15,
     ERR_NO_REF        = 5'd16,
-    ERR_NO_ALIGNMENT  = 5'd17
+    ERR_NO_ALIGNMENT  = 5'd17,
+    ERR_LOW_DRIVE     = 5'd18
   } err_e;
 
   // per-chain bank manager status
@@ -510,6 +511,7 @@ package ozk_pkg;
   localparam logic [15:0] REG_TIMER_INTERVAL = 16'h0088;
   localparam logic [15:0] REG_AUTO_CTRL = 16'h008C;
   localparam logic [15:0] REG_NMSE_ALARM = 16'h0090;
+  localparam logic [15:0] REG_PEAK_TOLERANCE = 16'h0094;
   localparam logic [15:0] REG_CAP_REJECTS = 16'h0098;
   localparam logic [15:0] REG_CORR_SAT_COUNT = 16'h009C;
   localparam logic [15:0] REG_LOG_STATUS = 16'h00A0;

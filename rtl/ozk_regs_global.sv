@@ -27,6 +27,7 @@ module ozk_regs_global
     output logic o_auto_monitor,
     output logic [CHAINS-1:0] o_auto_chains,
     output fp32_t o_nmse_alarm,
+    output logic [15:0] o_peak_tolerance,
     output logic o_align_fixed,
     output search_window_t o_search_window,
     output logic [CHAIN_W-1:0] o_orx_select,
@@ -36,7 +37,7 @@ module ozk_regs_global
 );
 
   // plain read-write registers
-  localparam int RW_COUNT = 24;
+  localparam int RW_COUNT = 25;
   localparam int RW_IRQ_ENABLE = 0;
   localparam int RW_ILC_CTRL = 1;
   localparam int RW_ILC_STEP = 2;
@@ -61,6 +62,7 @@ module ozk_regs_global
   localparam int RW_AUTO_CTRL = 21;
   localparam int RW_NMSE_ALARM = 22;
   localparam int RW_CAP_SEARCH_WINDOW = 23;
+  localparam int RW_PEAK_TOLERANCE = 24;
 
   localparam int ILC_CTRL_ALIGN_FIXED = 6;
   localparam int SEARCH_START_LSB = 0;
@@ -92,7 +94,8 @@ module ozk_regs_global
       REG_TIMER_INTERVAL,
       REG_AUTO_CTRL,
       REG_NMSE_ALARM,
-      REG_CAP_SEARCH_WINDOW
+      REG_CAP_SEARCH_WINDOW,
+      REG_PEAK_TOLERANCE
   };
 
   localparam logic [31:0] RW_MASK[RW_COUNT] = '{
@@ -119,7 +122,8 @@ module ozk_regs_global
       32'hFFFF_FFFF,
       32'h0000_0003 | AUTO_CHAINS_MASK,
       32'hFFFF_FFFF,
-      32'h01FF_03FF
+      32'h01FF_03FF,
+      32'h0000_FFFF
   };
 
   localparam logic [31:0] RW_RESET[RW_COUNT] = '{
@@ -146,7 +150,8 @@ module ozk_regs_global
       32'h00EA_6000,
       AUTO_CHAINS_MASK,
       32'h3C23_D70A,
-      32'h0080_0001
+      32'h0080_0001,
+      32'h0000_8000
   };
 
   localparam int PAGE_FIELD_PAGE = 8;
@@ -242,6 +247,7 @@ module ozk_regs_global
   assign o_auto_monitor = rw_r[RW_AUTO_CTRL][1];
   assign o_auto_chains = rw_r[RW_AUTO_CTRL][8+:CHAINS];
   assign o_nmse_alarm = rw_r[RW_NMSE_ALARM];
+  assign o_peak_tolerance = rw_r[RW_PEAK_TOLERANCE][15:0];
   assign o_align_fixed = rw_r[RW_ILC_CTRL][ILC_CTRL_ALIGN_FIXED];
   assign o_search_window.start = rw_r[RW_CAP_SEARCH_WINDOW][SEARCH_START_LSB+:ALIGN_DELAY_W];
   assign o_search_window.lags = rw_r[RW_CAP_SEARCH_WINDOW][SEARCH_LAGS_LSB+:SEARCH_LAGS_W];

@@ -63,7 +63,7 @@ enums = [
  ("trial states", "OZK_TRIAL", [("IDLE",0),("ARMED",1),("RUNNING",2),("ROLLING",3)]),
  ("capture memories", "OZK_CAP_MEM", [("REF",0),("PLAY0",1),("PLAY1",2),("OBS0",3),("OBS1",4)]),
  ("job phases", "OZK_PHASE", [("IDLE",0),("REF",1),("SETTLE",2),("INIT",3),("CAPTURE",4),("ALIGN",5),("UPDATE",6),("FIT",7),("SOLVE",8),("LUT",9),("BASELINE",10),("TRIAL",11),("VERIFY",12),("DECIDE",13),("RESTORE",14)]),
- ("error codes", "OZK_ERR", [("NONE",0),("BUSY",1),("REFUSED_WRITE",2),("OWNED_STORE",3),("NO_COMMITTED",4),("CAP_REJECTS",5),("CAP_WATCHDOG",6),("OUT_OF_WINDOW",7),("DIVERGED",8),("PIVOT",9),("CONDITION",10),("NORM",11),("NOT_BETTER",12),("ABORTED",13),("STROBE_TIMEOUT",14),("LUT_SATURATED",15),("NO_REF",16),("NO_ALIGNMENT",17)]),
+ ("error codes", "OZK_ERR", [("NONE",0),("BUSY",1),("REFUSED_WRITE",2),("OWNED_STORE",3),("NO_COMMITTED",4),("CAP_REJECTS",5),("CAP_WATCHDOG",6),("OUT_OF_WINDOW",7),("DIVERGED",8),("PIVOT",9),("CONDITION",10),("NORM",11),("NOT_BETTER",12),("ABORTED",13),("STROBE_TIMEOUT",14),("LUT_SATURATED",15),("NO_REF",16),("NO_ALIGNMENT",17),("LOW_DRIVE",18)]),
 ]
 for title,p,vals in enums:
     sec(title)

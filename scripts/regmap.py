@@ -85,6 +85,8 @@ reg(G,0x08C,"AUTO_CTRL","Automatic tracking and monitoring.",[
  (11,8,"CHAINS","RW","all","Chains visited in turn. Bits of absent chains read zero.")])
 reg(G,0x090,"NMSE_ALARM","NMSE alarm threshold.",[
  (31,0,"THRESHOLD","RW","0x3C23D70A","FP32 ratio, default 0.01 (-20 dB).")])
+reg(G,0x094,"PEAK_TOLERANCE","Lowest verified peak of a candidate.",[
+ (15,0,"FLOOR","RW","0x8000","Fraction of the live bank's verified peak power, unsigned Q0.16 (0x8000 is -3 dB). A candidate whose verified peak power is below it is rolled back with ERR_LOW_DRIVE. 0 accepts any drive.")])
 reg(G,0x098,"CAP_REJECTS","Repetitions rejected in the running or last capture, by reason. Cleared when a capture starts, each count saturates at 255.",[
  (7,0,"OVERRANGE","RO","0","Repetitions with an ORx sample flagged overrange."),
  (15,8,"GAP","RO","0","Repetitions with a gap in ORx valid."),

@@ -48,6 +48,7 @@
 #define OZK_REG_TIMER_INTERVAL                   0x0088u
 #define OZK_REG_AUTO_CTRL                        0x008Cu
 #define OZK_REG_NMSE_ALARM                       0x0090u
+#define OZK_REG_PEAK_TOLERANCE                   0x0094u
 #define OZK_REG_CAP_REJECTS                      0x0098u
 #define OZK_REG_CORR_SAT_COUNT                   0x009Cu
 #define OZK_REG_LOG_STATUS                       0x00A0u
@@ -174,6 +175,10 @@
 #define OZK_AUTO_CTRL_MONITOR_MASK               0x00000002u
 #define OZK_AUTO_CTRL_CHAINS_SHIFT               8u
 #define OZK_AUTO_CTRL_CHAINS_MASK                0x00000F00u
+
+/* PEAK_TOLERANCE */
+#define OZK_PEAK_TOLERANCE_FLOOR_SHIFT           0u
+#define OZK_PEAK_TOLERANCE_FLOOR_MASK            0x0000FFFFu
 
 /* CAP_REJECTS */
 #define OZK_CAP_REJECTS_OVERRANGE_SHIFT          0u
@@ -390,5 +395,6 @@
 #define OZK_ERR_LUT_SATURATED                    15u
 #define OZK_ERR_NO_REF                           16u
 #define OZK_ERR_NO_ALIGNMENT                     17u
+#define OZK_ERR_LOW_DRIVE                        18u
 
 #endif

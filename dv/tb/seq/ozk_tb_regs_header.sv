@@ -64,6 +64,7 @@ module ozk_tb_regs_header
     expect_value("OZK_REG_TIMER_INTERVAL", REG_TIMER_INTERVAL);
     expect_value("OZK_REG_AUTO_CTRL", REG_AUTO_CTRL);
     expect_value("OZK_REG_NMSE_ALARM", REG_NMSE_ALARM);
+    expect_value("OZK_REG_PEAK_TOLERANCE", REG_PEAK_TOLERANCE);
     expect_value("OZK_REG_CAP_REJECTS", REG_CAP_REJECTS);
     expect_value("OZK_REG_CORR_SAT_COUNT", REG_CORR_SAT_COUNT);
     expect_value("OZK_REG_LOG_STATUS", REG_LOG_STATUS);
