@@ -54,8 +54,8 @@ ABORT        7     stops the running job at its next safe point             neve
 ===========  ====  ======================================================  ======================
 
 The parameters of the register block (``ILC_*``, ``CAP_*``, ``SOLVER_*``,
-``TRACK_MU``, ``MARGIN``, ``NMSE_ALARM``) and the alignment of the chain are
-latched on the clock the job starts, so a write during a job takes effect at
+``TRACK_MU``, ``MARGIN``, ``NMSE_ALARM``, ``PEAK_TOLERANCE``) and the
+alignment of the chain are latched on the clock the job starts, so a write during a job takes effect at
 the next job. Outside a job the units see the registers themselves, which
 matters for the settle count of a steer to ``CAP_CTRL.ORX_SELECT``. The
 datapath configuration of the chain cannot change while the job owns it,
@@ -116,9 +116,10 @@ the step, and ``ITERATION`` shows k.
 #. The verification capture and its NMSE pass are taken (PHASE_VERIFY). Their
    norms go to ``CH_NMSE_CAND_*``.
 #. The candidate is committed when
-   ``err_cand * ref_live * M <= err_live * ref_cand`` and rolled back
-   otherwise (PHASE_DECIDE). A rollback ends the job with ``ERR_NOT_BETTER``,
-   which the bank manager logs.
+   ``err_cand * ref_live * M <= err_live * ref_cand`` and its verified peak
+   meets the floor set by the live bank (PHASE_DECIDE). Otherwise it is
+   rolled back, and the job ends with ``ERR_NOT_BETTER``, which the bank
+   manager logs, or with ``ERR_LOW_DRIVE`` as described under Decision.
 #. The chain returns to traffic and the shadow bank is released
    (PHASE_RESTORE).
 
@@ -210,14 +211,62 @@ products ``err_cand * ref_live * M`` and ``err_live * ref_cand`` are each
 rounded to nearest even, so a candidate within one or two units in the last
 place of the boundary can fall either way. Equality commits.
 
-Two rules of the decision are specified but not built in this release, and
-the tests that show their absence are listed as known failures.
+Verified peak
+~~~~~~~~~~~~~
 
-* Verified peak. Each committed bank keeps the peak ``|yd|`` of the
-  verification capture that committed it. A candidate whose verification
-  peak lies below the live bank's by more than a programmed tolerance is
-  rolled back with its own error code, logged in PHASE_DECIDE, because its
-  upper LUT nodes were never exercised (``identify_low_drive``).
+A candidate verified at low drive has never exercised its upper LUT nodes,
+so it must not replace a set verified at higher drive. Each bank that a job
+commits therefore keeps the peak power of its verification capture
+
+``P = max(I^2 + Q^2)``
+
+over the pairs at the input of the job's chain while the verification
+capture runs. In IDENTIFY and VERIFY that input is the playback of REF, so
+``P`` is the largest ``|yd|^2`` in REF. In TRACK it is the traffic of the
+live verification capture. The squares are exact and ``P`` is kept as a
+32-bit unsigned integer per chain and bank.
+
+When the NMSE comparison passes, the candidate's ``P`` is compared with the
+floor
+
+``F = floor(P_live * FLOOR / 2^16)``
+
+where ``P_live`` is the peak kept for the live bank and ``FLOOR`` is
+``PEAK_TOLERANCE.FLOOR`` latched at the job start. A candidate with
+``P < F`` is rolled back, and the job ends with ``ERR_LOW_DRIVE``, logged
+once by the sequencer in PHASE_DECIDE. A candidate that fails the NMSE
+comparison ends with ``ERR_NOT_BETTER`` whatever its peak. While the live
+selection is bypass there is no floor. ``FLOOR`` = 0 accepts any drive, and
+software writes it to replace a set on purpose with one verified at lower
+drive. A TRACK on traffic loaded more than the tolerance below the load at
+which the live set was verified also ends with ``ERR_LOW_DRIVE``.
+
+Only the peak of the live bank is ever read, and a live bank is always
+committed, so the kept value of a bank that is empty or loaded is never
+used.
+
+================================================  =========================================
+Event                                             Kept peak
+================================================  =========================================
+reset                                             cleared, both banks empty
+commit by IDENTIFY, TRACK or VERIFY               ``P`` of its verification, for that bank
+rollback, ABORT                                   unchanged
+``CH_CTRL.DISCARD``                               shadow bank empty, its peak unused
+APB load into the shadow bank                     unused until VERIFY commits the load
+                                                  with its own ``P``
+datapath configuration write                      both banks empty, no floor until the
+                                                  next commit
+DPD disable, DPD enable                           unchanged, no floor while in bypass
+================================================  =========================================
+
+The peak is not mapped to a register.
+
+Live scoring
+~~~~~~~~~~~~
+
+One rule of the decision is specified but not built in this release, and
+the test that shows its absence is listed as a known failure.
+
 * Pooled live scoring. TRACK scores the live set and the candidate over
   several interleaved traffic segments, pools the norms, subtracts the ORx
   noise energy measured during identification and rolls back a candidate
@@ -357,6 +406,7 @@ i_solver_cfg         in   solver_cfg_t              solver parameters of the reg
 i_align              in   align_t [CHAINS]          alignment of every chain
 i_margin             in   [15:0]                    ``MARGIN``, unsigned Q4.12
 i_nmse_alarm         in   fp32_t                    ``NMSE_ALARM``
+i_peak_tolerance     in   [15:0]                    ``PEAK_TOLERANCE``, unsigned Q0.16
 i_timer_interval     in   [31:0]                    ``TIMER_INTERVAL``
 i_auto_track         in   logic                     ``AUTO_CTRL.TRACK``
 i_auto_monitor       in   logic                     ``AUTO_CTRL.MONITOR``
@@ -379,6 +429,7 @@ i_ref_written        in   logic                     an APB write into REF comple
 i_bank_status        in   bank_status_t [CHAINS]    bank manager status
 i_act_sel            in   sel_e [CHAINS]            actuator selection of the input stage
 i_act_drain          in   [CHAINS-1:0]              actuator drains pairs of the old selection
+i_tap                in   tap_stream_t [CHAINS]     chain input taps, for the verified peak
 o_job_busy           out  logic                     a job owns ``o_job_chain``
 o_job_chain          out  [CHAIN_W-1:0]             chain of the job and of its bank requests
 o_job_bypass         out  logic                     bypass requested for the job's chain
@@ -451,6 +502,7 @@ Assertions
 * an unwind reaches idle within 65,536 clocks plus ``CAP_WATCHDOG`` plus
   ``STROBE_TIMEOUT``,
 * a commit is requested only after a verification capture of a running trial,
+  and only when the candidate's peak meets the floor,
 * a trial is requested only while the shadow window is open and neither the
   solver nor the LUT generator is running,
 * one bank request is outstanding at a time and each is answered,

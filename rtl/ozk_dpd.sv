@@ -120,6 +120,7 @@ module ozk_dpd
   logic auto_monitor;
   logic [CHAINS-1:0] auto_chains;
   fp32_t nmse_alarm;
+  logic [15:0] peak_tolerance;
   coeff_map_t [CHAINS-1:0][COEFFS-1:0] coeff_map;
   job_cmd_t job_cmd;
   logic ref_written;
@@ -200,6 +201,7 @@ module ozk_dpd
       .o_auto_monitor   (auto_monitor),
       .o_auto_chains    (auto_chains),
       .o_nmse_alarm     (nmse_alarm),
+      .o_peak_tolerance (peak_tolerance),
       .o_peak_limit     (peak_limit),
       .o_branch_cfg     (branch_cfg),
       .o_coeff_map      (coeff_map),
@@ -320,6 +322,7 @@ module ozk_dpd
       .i_align          (align),
       .i_margin         (margin),
       .i_nmse_alarm     (nmse_alarm),
+      .i_peak_tolerance (peak_tolerance),
       .i_timer_interval (timer_interval),
       .i_auto_track     (auto_track),
       .i_auto_monitor   (auto_monitor),
@@ -342,6 +345,7 @@ module ozk_dpd
       .i_bank_status    (bank_status),
       .i_act_sel        (live_sel),
       .i_act_drain      (drain),
+      .i_tap            (tap),
       .o_job_busy       (job_busy),
       .o_job_chain      (job_chain),
       .o_job_bypass     (job_bypass),

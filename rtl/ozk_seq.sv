@@ -15,6 +15,7 @@ module ozk_seq
     input align_t [CHAINS-1:0] i_align,
     input logic [15:0] i_margin,
     input fp32_t i_nmse_alarm,
+    input logic [15:0] i_peak_tolerance,
     input logic [31:0] i_timer_interval,
     input logic i_auto_track,
     input logic i_auto_monitor,
@@ -43,6 +44,7 @@ module ozk_seq
     input bank_status_t [CHAINS-1:0] i_bank_status,
     input sel_e [CHAINS-1:0] i_act_sel,
     input logic [CHAINS-1:0] i_act_drain,
+    input tap_stream_t [CHAINS-1:0] i_tap,
     output logic o_job_busy,
     output logic [CHAIN_W-1:0] o_job_chain,
     output logic o_job_bypass,
@@ -161,6 +163,7 @@ module ozk_seq
   logic estimate_r;
   fp32_t alarm_r;
   fp32_t margin_fp_r;
+  logic [15:0] peak_floor_r;
 
   fp32_t live_err_r, live_ref_r;
   fp32_t cand_err_r, cand_ref_r;
@@ -183,16 +186,22 @@ module ozk_seq
   /* verilator lint_on UNUSEDSIGNAL */
   sel_e act_sel;
   logic act_drain;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the verified peak needs no slot strobe
+  tap_stream_t tap;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     status = i_bank_status[0];
     act_sel = i_act_sel[0];
     act_drain = i_act_drain[0];
+    tap = i_tap[0];
     for (int c = 0; c < CHAINS; c++) begin
       if (chain_r == CHAIN_W'(c)) begin
         status = i_bank_status[c];
         act_sel = i_act_sel[c];
         act_drain = i_act_drain[c];
+        tap = i_tap[c];
       end
     end
   end
@@ -344,6 +353,7 @@ module ozk_seq
   err_e trial_err;
   phase_e trial_phase;
   logic verified;
+  logic trial_low_drive;
   logic candidate_running;
   bank_op_e trial_op;
   logic trial_cap_start;
@@ -353,7 +363,9 @@ module ozk_seq
   assign candidate_running = status.trial == TRIAL_RUNNING &&
       act_sel == (status.shadow ? SEL_BANK1 : SEL_BANK0);
 
-  ozk_seq_trial u_trial (
+  ozk_seq_trial #(
+      .CHAINS(CHAINS)
+  ) u_trial (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_start       (trial_start),
@@ -365,6 +377,13 @@ module ozk_seq
       .o_err         (trial_err),
       .o_phase       (trial_phase),
       .o_verified    (verified),
+      .o_low_drive   (trial_low_drive),
+      .i_chain       (chain_r),
+      .i_tap_valid   (tap.valid),
+      .i_tap_pair    (tap.pair),
+      .i_peak_floor  (peak_floor_r),
+      .i_live        (status.live),
+      .i_shadow      (status.shadow),
       .i_shadow_open (status.shadow_open),
       .i_writing     (i_fit_writing || i_fit_busy),
       .i_running     (candidate_running),
@@ -759,7 +778,12 @@ module ozk_seq
           failing   = 1'b1;
           fail_code = trial_err;
         end else if (trial_done) begin
-          if (!trial_commit) result_nxt = ERR_NOT_BETTER;
+          if (trial_low_drive) begin
+            result_nxt = ERR_LOW_DRIVE;
+            log_nxt = '{valid: 1'b1, code: ERR_LOW_DRIVE, chain: chain_r, phase: PHASE_DECIDE};
+          end else if (!trial_commit) begin
+            result_nxt = ERR_NOT_BETTER;
+          end
           state_nxt = ST_RESTORE;
         end
       end
@@ -837,7 +861,8 @@ module ozk_seq
       fail_code = ERR_ABORTED;
     end
 
-    if (!failing && cmd_new && state_r != ST_IDLE && !(state_r == ST_START && auto_r)) begin
+    if (!failing && !log_nxt.valid && cmd_new && state_r != ST_IDLE &&
+        !(state_r == ST_START && auto_r)) begin
       log_nxt = '{valid: 1'b1, code: ERR_BUSY, chain: i_job_cmd.chain, phase: phase};
     end
 
@@ -971,6 +996,7 @@ module ozk_seq
   // decision operands
   always_ff @(posedge i_clk) begin
     if (margin_valid) margin_fp_r <= margin_fp;
+    if (state_r == ST_START) peak_floor_r <= i_peak_tolerance;
     if (take_live) begin
       live_err_r <= i_err_norm;
       live_ref_r <= i_ref_norm;

@@ -1,6 +1,8 @@
 module ozk_seq_trial
   import ozk_pkg::*;
-(
+#(
+    parameter int CHAINS = MACRO_CHAINS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -13,6 +15,15 @@ module ozk_seq_trial
     output err_e   o_err,
     output phase_e o_phase,
     output logic   o_verified,
+    output logic   o_low_drive,
+
+    // chain input of the job's chain and the floor of the verified peak
+    input logic [CHAIN_W-1:0] i_chain,
+    input logic i_tap_valid,
+    input pair_t i_tap_pair,
+    input logic [15:0] i_peak_floor,
+    input sel_e i_live,
+    input logic i_shadow,
 
     // shadow bank and trial state of the job's chain
     input logic i_shadow_open,
@@ -59,6 +70,8 @@ module ozk_seq_trial
   logic stop_r, stop_nxt;
   logic verified_r, verified_nxt;
   logic commit_r, commit_nxt;
+  logic low_drive_r, low_drive_nxt;
+  logic peak_ok_r;
   logic done_r, done_nxt;
   logic fail_r, fail_nxt;
   err_e err_r, err_nxt;
@@ -71,6 +84,7 @@ module ozk_seq_trial
     stop_nxt = stop_r || (i_stop && state_r != TR_IDLE);
     verified_nxt = verified_r;
     commit_nxt = commit_r;
+    low_drive_nxt = low_drive_r;
     done_nxt = 1'b0;
     fail_nxt = 1'b0;
     err_nxt = err_r;
@@ -86,6 +100,7 @@ module ozk_seq_trial
         if (i_start) begin
           verified_nxt = 1'b0;
           commit_nxt = 1'b0;
+          low_drive_nxt = 1'b0;
           state_nxt = TR_ARM;
         end
       end
@@ -158,14 +173,18 @@ module ozk_seq_trial
 
       TR_DECIDE_RUN: begin
         if (i_decide_done) begin
-          commit_nxt = i_decide_pass;
-          state_nxt  = TR_COMMIT;
+          commit_nxt = i_decide_pass && peak_ok_r;
+          low_drive_nxt = i_decide_pass && !peak_ok_r;
+          state_nxt = TR_COMMIT;
         end
       end
 
-      // the bank manager logs a rollback itself
+      // The bank manager logs a rollback itself. A low-drive rollback is sent as
+      // ABORT, which rolls back without a log entry, and the sequencer logs it.
       TR_COMMIT: begin
-        o_bank_op = commit_r ? BANK_OP_COMMIT : BANK_OP_ROLLBACK;
+        if (commit_r) o_bank_op = BANK_OP_COMMIT;
+        else if (low_drive_r) o_bank_op = BANK_OP_ABORT;
+        else o_bank_op = BANK_OP_ROLLBACK;
         state_nxt = TR_COMMIT_RUN;
       end
 
@@ -198,6 +217,7 @@ module ozk_seq_trial
       stop_r <= 1'b0;
       verified_r <= 1'b0;
       commit_r <= 1'b0;
+      low_drive_r <= 1'b0;
       done_r <= 1'b0;
       fail_r <= 1'b0;
       err_r <= ERR_NONE;
@@ -206,6 +226,7 @@ module ozk_seq_trial
       stop_r <= stop_nxt;
       verified_r <= verified_nxt;
       commit_r <= commit_nxt;
+      low_drive_r <= low_drive_nxt;
       done_r <= done_nxt;
       fail_r <= fail_nxt;
       err_r <= err_nxt;
@@ -218,6 +239,99 @@ module ozk_seq_trial
   assign o_fail = fail_r;
   assign o_err = err_r;
   assign o_verified = verified_r;
+  assign o_low_drive = low_drive_r;
+
+  // verified peak, the largest |x|^2 at the chain input while the capture runs
+  localparam int PEAK_W = 2 * SAMPLE_W;
+  localparam int HALF_W = PEAK_W / 2;
+  localparam int LANES = 2;
+  typedef logic [PEAK_W-1:0] peak_t;
+
+  logic window_r;
+  pair_t pair_r;
+  logic square_valid_r;
+  peak_t [LANES-1:0] square_i_r;
+  peak_t [LANES-1:0] square_q_r;
+  logic power_valid_r;
+  peak_t [LANES-1:0] power_r;
+  logic pair_valid_r;
+  peak_t pair_peak_r;
+  peak_t peak_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_r <= 1'b0;
+      square_valid_r <= 1'b0;
+      power_valid_r <= 1'b0;
+      pair_valid_r <= 1'b0;
+      peak_r <= '0;
+    end else begin
+      window_r <= state_r == TR_CAP_RUN && i_tap_valid;
+      square_valid_r <= window_r;
+      power_valid_r <= square_valid_r;
+      pair_valid_r <= power_valid_r;
+      if (state_r == TR_CAP) begin
+        peak_r <= '0;
+      end else if (pair_valid_r && pair_peak_r > peak_r) begin
+        peak_r <= pair_peak_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pair_r <= i_tap_pair;
+    for (int lane = 0; lane < LANES; lane++) begin
+      square_i_r[lane] <= peak_t'(pair_r[lane].i * pair_r[lane].i);
+      square_q_r[lane] <= peak_t'(pair_r[lane].q * pair_r[lane].q);
+      power_r[lane] <= square_i_r[lane] + square_q_r[lane];
+    end
+    pair_peak_r <= power_r[1] > power_r[0] ? power_r[1] : power_r[0];
+  end
+
+  // peak of the set that made each bank committed
+  peak_t [CHAINS-1:0][1:0] bank_peak_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_peak_r <= '0;
+    end else if (o_bank_op == BANK_OP_COMMIT) begin
+      for (int c = 0; c < CHAINS; c++) begin
+        if (i_chain == CHAIN_W'(c)) bank_peak_r[c][i_shadow] <= peak_r;
+      end
+    end
+  end
+
+  // The floor follows the live bank all the time. Both stay fixed from the job
+  // start until the decision, which comes an NMSE pass after the capture.
+  peak_t live_peak;
+  peak_t floor_high_r;
+  peak_t floor_low_r;
+  peak_t floor_r;
+  logic live_bank_r;
+
+  always_comb begin
+    live_peak = bank_peak_r[0][i_live == SEL_BANK1];
+    for (int c = 0; c < CHAINS; c++) begin
+      if (i_chain == CHAIN_W'(c)) live_peak = bank_peak_r[c][i_live == SEL_BANK1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_bank_r <= 1'b0;
+      peak_ok_r <= 1'b1;
+    end else begin
+      live_bank_r <= i_live != SEL_BYPASS;
+      peak_ok_r <= !live_bank_r || peak_r >= floor_r;
+    end
+  end
+
+  // floor(live peak x floor / 2^16) in two 16 x 16 products
+  always_ff @(posedge i_clk) begin
+    floor_high_r <= peak_t'(live_peak[PEAK_W-1:HALF_W] * i_peak_floor);
+    floor_low_r <= peak_t'(live_peak[HALF_W-1:0] * i_peak_floor);
+    floor_r <= floor_high_r + (floor_low_r >> HALF_W);
+  end
 
   phase_e phase;
   phase_e fail_phase_r;
@@ -249,6 +363,10 @@ module ozk_seq_trial
   a_trial_not_writing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_bank_op == BANK_OP_TRIAL |-> i_shadow_open && !i_writing);
+
+  a_commit_at_peak :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_bank_op == BANK_OP_COMMIT |-> peak_ok_r);
 
   a_decide_from_decision :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
