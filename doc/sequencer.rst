@@ -114,7 +114,9 @@ the step, and ``ITERATION`` shows k.
    trial is requested. The candidate is flipped in at the next repetition
    start of the playback (PHASE_TRIAL).
 #. The verification capture and its NMSE pass are taken (PHASE_VERIFY). Their
-   norms go to ``CH_NMSE_CAND_*``.
+   norms go to ``CH_NMSE_CAND_*``. With L of 2 or more a capture of one
+   repetition and its NMSE pass follow, which measure the noise energy of
+   the chain (see Live scoring).
 #. The candidate is committed when
    ``err_cand * ref_live * M <= err_live * ref_cand`` and its verified peak
    meets the floor set by the live bank (PHASE_DECIDE). Otherwise it is
@@ -180,10 +182,9 @@ through the live set. The tracking pass writes gamma times the error into
 PLAY0 and its norms are the live NMSE. The correlator then runs the Gram and
 H^H r passes on the live x in REF, the solver forms theta_live + mu *
 delta_theta from the live bank's theta, and the LUT generator builds the
-shadow bank. The trial flips at a slot strobe in traffic, the verification is
-a second live capture with its NMSE pass, and commit or rollback follow as in
-IDENTIFY. The live set and the candidate are scored on different traffic, so
-``MARGIN`` must cover the NMSE spread between segments.
+shadow bank. The live set and the candidate are then scored on eight
+interleaved live segments in traffic, and commit or rollback follow by the
+rule of the next section.
 
 In the Small-cell build the fit step of IDENTIFY and TRACK is the bin fitter
 (``ozk_bin_fit``), started and awaited through the same start, abort, done
@@ -264,14 +265,58 @@ The peak is not mapped to a register.
 Live scoring
 ~~~~~~~~~~~~
 
-One rule of the decision is specified but not built in this release, and
-the test that shows its absence is listed as a known failure.
+TRACK scores both sets on the same traffic. After the fit it takes eight
+live segments, each a live capture of N samples with its NMSE pass, in the
+order candidate, live, live, candidate, candidate, live, live, candidate.
+This order cancels a load that drifts linearly over the segments. Before a
+segment of the other set the chain is flipped, to the candidate by a trial
+request and back to the live set by an ABORT request, which rolls the trial
+back without a log entry. A TRACK therefore makes five flips, each at a slot
+strobe or after the strobe timeout. The error and reference norms of each
+set are summed in FP32 into ``E_live``, ``R_live``, ``E_cand`` and
+``R_cand``, which are written to ``CH_NMSE_LIVE_*`` and ``CH_NMSE_CAND_*``
+before the decision. The first live capture, from which the fit works, is
+not pooled.
 
-* Pooled live scoring. TRACK scores the live set and the candidate over
-  several interleaved traffic segments, pools the norms, subtracts the ORx
-  noise energy measured during identification and rolls back a candidate
-  whose gain lies within the estimation uncertainty
-  (``identify_track_noisy``).
+The ORx noise energy is measured by every IDENTIFY and VERIFY with L of 2
+or more. Right after the verification capture of L repetitions (error norm
+``E_L``) a capture of one repetition is taken with its NMSE pass (error
+norm ``E_1``). Both play yd through the candidate, so their distortion is
+the same and the difference of the two norms is noise. The noise energy
+per sample of the chain is
+
+``eta = (E_1 - E_L) * L / ((L - 1) * N)``
+
+or 0 when the difference is negative. It is kept per chain in FP32, cleared
+by reset, and replaced by every such measurement, whether the candidate
+commits or not. A job with L = 1 leaves it unchanged.
+
+With ``n = 4N`` samples per set, TRACK forms
+
+``E'_live = max(0, E_live - n * eta)``
+
+``E'_cand = E_cand - n * eta + 3 * sqrt(2n) * eta``
+
+and commits when ``E'_cand * R_live * M <= E'_live * R_cand`` and the
+verified peak meets the floor. The term ``3 * sqrt(2n) * eta`` is three
+standard deviations of the difference between the noise energies of two
+pools of n samples, so a candidate whose gain lies within that uncertainty
+is rolled back with ``ERR_NOT_BETTER``. With ``eta`` = 0 the rule is the
+comparison of the pooled norms. ``n * eta`` is formed by an exponent shift,
+``eta`` times ``3 * sqrt(8N) - 4N`` by one FP32 multiply with the constant
+below, and the two sums by FP32 adds rounded to nearest even.
+
+==========  ======================  ==============
+log2 N      ``3 * sqrt(8N) - 4N``   FP32
+==========  ======================  ==============
+10          -3,824.471              0xC56F0789
+11          -7,808                  0xC5F40000
+12          -15,840.942             0xC67783C5
+13          -32,000                 0xC6FA0000
+==========  ======================  ==============
+
+The live captures do not count the samples whose Farrow window runs off
+either end, so the noise removed from a pool is slightly more than it holds.
 
 REF owner tag
 -------------
@@ -503,6 +548,8 @@ Assertions
   ``STROBE_TIMEOUT``,
 * a commit is requested only after a verification capture of a running trial,
   and only when the candidate's peak meets the floor,
+* a decision is started only while the candidate is flipped in, and a
+  pooled TRACK goes back to the live set only between its segments,
 * a trial is requested only while the shadow window is open and neither the
   solver nor the LUT generator is running,
 * one bank request is outstanding at a time and each is answered,

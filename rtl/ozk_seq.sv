@@ -166,8 +166,7 @@ module ozk_seq
   logic [15:0] peak_floor_r;
 
   fp32_t live_err_r, live_ref_r;
-  fp32_t cand_err_r, cand_ref_r;
-  logic take_live, take_cand;
+  logic take_live;
 
   // answers of the fit, which can arrive while the main sequence is elsewhere
   logic fit_done_r;
@@ -255,15 +254,20 @@ module ozk_seq
 
   assign monitor_decide = job_r == JOB_MONITOR;
 
+  fp32_t trial_a;
+  fp32_t trial_b;
+  fp32_t trial_c;
+  fp32_t trial_d;
+
   ozk_seq_decide u_decide (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_start(decide_start),
-      .i_a    (monitor_decide ? live_err_r : cand_err_r),
-      .i_b    (monitor_decide ? FP_ONE : live_ref_r),
+      .i_a    (monitor_decide ? live_err_r : trial_a),
+      .i_b    (monitor_decide ? FP_ONE : trial_b),
       .i_m    (monitor_decide ? FP_ONE : margin_fp_r),
-      .i_c    (monitor_decide ? live_ref_r : live_err_r),
-      .i_d    (monitor_decide ? alarm_r : cand_ref_r),
+      .i_c    (monitor_decide ? live_ref_r : trial_c),
+      .i_d    (monitor_decide ? alarm_r : trial_d),
       .o_busy (decide_busy),
       .o_done (decide_done),
       .o_pass (decide_pass)
@@ -354,6 +358,11 @@ module ozk_seq
   phase_e trial_phase;
   logic verified;
   logic trial_low_drive;
+  logic trial_single;
+  logic trial_report;
+  logic trial_report_candidate;
+  fp32_t trial_report_err;
+  fp32_t trial_report_ref;
   logic candidate_running;
   bank_op_e trial_op;
   logic trial_cap_start;
@@ -370,6 +379,7 @@ module ozk_seq
       .i_rst_n       (i_rst_n),
       .i_start       (trial_start),
       .i_stop        (trial_stop),
+      .i_pooled      (job_r == JOB_TRACK),
       .o_busy        (trial_busy),
       .o_done        (trial_done),
       .o_commit      (trial_commit),
@@ -379,11 +389,14 @@ module ozk_seq
       .o_verified    (verified),
       .o_low_drive   (trial_low_drive),
       .i_chain       (chain_r),
+      .i_log2_l      (job_log2_l),
+      .i_log2_n      (job_log2_n),
       .i_tap_valid   (tap.valid),
       .i_tap_pair    (tap.pair),
       .i_peak_floor  (peak_floor_r),
       .i_live        (status.live),
       .i_shadow      (status.shadow),
+      .i_live_restored(live_restored),
       .i_shadow_open (status.shadow_open),
       .i_writing     (i_fit_writing || i_fit_busy),
       .i_running     (candidate_running),
@@ -391,6 +404,7 @@ module ozk_seq
       .i_bank_op_done(i_bank_op_done),
       .i_bank_op_ok  (i_bank_op_ok),
       .o_cap_start   (trial_cap_start),
+      .o_single      (trial_single),
       .i_cap_busy    (i_cap_busy),
       .i_cap_done    (i_cap_done),
       .i_cap_fail    (i_cap_fail),
@@ -400,8 +414,19 @@ module ozk_seq
       .i_pass_done   (i_pass_done),
       .i_pass_fail   (i_pass_fail),
       .i_pass_err    (i_pass_err),
-      .o_take_norms  (take_cand),
+      .i_err_norm    (i_err_norm),
+      .i_ref_norm    (i_ref_norm),
+      .i_live_err    (live_err_r),
+      .i_live_ref    (live_ref_r),
+      .o_report      (trial_report),
+      .o_report_candidate(trial_report_candidate),
+      .o_report_err  (trial_report_err),
+      .o_report_ref  (trial_report_ref),
       .o_decide_start(trial_decide_start),
+      .o_decide_a    (trial_a),
+      .o_decide_b    (trial_b),
+      .o_decide_c    (trial_c),
+      .o_decide_d    (trial_d),
       .i_decide_done (decide_done),
       .i_decide_pass (decide_pass)
   );
@@ -901,13 +926,13 @@ module ozk_seq
     o_cap_start = score_cap_start || ilc_cap_start || trial_cap_start;
     o_cap_mode = score_cap_start ? score_cap_mode : (live_job ? CAP_MODE_LIVE : CAP_MODE_AVERAGED);
     o_cap_use_strobe = slot_start_r && o_cap_mode == CAP_MODE_REFERENCE;
-    o_cap_log2_l = o_cap_mode == CAP_MODE_AVERAGED ? job_log2_l : '0;
+    o_cap_log2_l = o_cap_mode == CAP_MODE_AVERAGED && !trial_single ? job_log2_l : '0;
     o_pass_start = score_pass_start || ilc_pass_start || trial_pass_start;
     o_pass_kind = ilc_pass_start ? ilc_pass_kind : (score_pass_start ? score_pass_kind : PASS_NMSE);
     o_pass_src = ilc_pass_start ? ilc_pass_src : CAP_MEM_PLAY0;
     o_pass_dst = ilc_pass_start ? ilc_pass_dst : CAP_MEM_PLAY0;
     o_pass_mode = live_job ? CAP_MODE_LIVE : CAP_MODE_AVERAGED;
-    o_pass_log2_l = live_job ? '0 : job_log2_l;
+    o_pass_log2_l = live_job || trial_single ? '0 : job_log2_l;
     o_fit_mode = job_r == JOB_TRACK ? SOLVE_TRACK : SOLVE_IDENTIFY;
     o_fit_rhs_mem = job_r == JOB_TRACK ? CAP_MEM_PLAY0 : last_buffer;
     decide_start = score_decide_start || trial_decide_start;
@@ -983,12 +1008,18 @@ module ozk_seq
       end
 
       o_nmse <= '0;
-      if (take_live || take_cand) begin
+      if (take_live) begin
         o_nmse.valid <= 1'b1;
         o_nmse.chain <= chain_r;
-        o_nmse.candidate <= take_cand;
+        o_nmse.candidate <= 1'b0;
         o_nmse.error_norm <= i_err_norm;
         o_nmse.reference_norm <= i_ref_norm;
+      end else if (trial_report) begin
+        o_nmse.valid <= 1'b1;
+        o_nmse.chain <= chain_r;
+        o_nmse.candidate <= trial_report_candidate;
+        o_nmse.error_norm <= trial_report_err;
+        o_nmse.reference_norm <= trial_report_ref;
       end
     end
   end
@@ -1000,10 +1031,6 @@ module ozk_seq
     if (take_live) begin
       live_err_r <= i_err_norm;
       live_ref_r <= i_ref_norm;
-    end
-    if (take_cand) begin
-      cand_err_r <= i_err_norm;
-      cand_ref_r <= i_ref_norm;
     end
   end
 
