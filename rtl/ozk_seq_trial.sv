@@ -394,7 +394,7 @@ module ozk_seq_trial
   assign o_err = err_r;
   assign o_verified = verified_r;
   assign o_low_drive = low_drive_r;
-  assign o_single = !pooled_r && seg_r != '0;
+  assign o_single = state_r != TR_IDLE && !pooled_r && seg_r != '0;
 
   // scoring arithmetic
   localparam int POOL_SHIFT = 2;
