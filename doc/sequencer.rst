@@ -184,7 +184,7 @@ H^H r passes on the live x in REF, the solver forms theta_live + mu *
 delta_theta from the live bank's theta, and the LUT generator builds the
 shadow bank. The live set and the candidate are then scored on eight
 interleaved live segments in traffic, and commit or rollback follow by the
-rule of the next section.
+rule given under Live scoring.
 
 In the Small-cell build the fit step of IDENTIFY and TRACK is the bin fitter
 (``ozk_bin_fit``), started and awaited through the same start, abort, done
@@ -224,7 +224,7 @@ commits therefore keeps the peak power of its verification capture
 over the pairs at the input of the job's chain while the verification
 capture runs. In IDENTIFY and VERIFY that input is the playback of REF, so
 ``P`` is the largest ``|yd|^2`` in REF. In TRACK it is the traffic of the
-live verification capture. The squares are exact and ``P`` is kept as a
+four live segments scored on the candidate. The squares are exact and ``P`` is kept as a
 32-bit unsigned integer per chain and bank.
 
 When the NMSE comparison passes, the candidate's ``P`` is compared with the
@@ -276,7 +276,8 @@ strobe or after the strobe timeout. The error and reference norms of each
 set are summed in FP32 into ``E_live``, ``R_live``, ``E_cand`` and
 ``R_cand``, which are written to ``CH_NMSE_LIVE_*`` and ``CH_NMSE_CAND_*``
 before the decision. The first live capture, from which the fit works, is
-not pooled.
+not pooled. ``JOB_STATUS`` shows PHASE_TRIAL during a flip, PHASE_VERIFY
+during a segment and PHASE_DECIDE from the noise correction on.
 
 The ORx noise energy is measured by every IDENTIFY and VERIFY with L of 2
 or more. Right after the verification capture of L repetitions (error norm
@@ -609,24 +610,33 @@ IDENTIFY and to stay in bypass, so it fails now that the bin fitter is wired
 in. In its run IDENTIFY committed with ``ERR_NONE``, and MONITOR through the
 committed set gave -49.3 dB against -32.0 dB in bypass.
 
-=========================================  ======================  =========
-Run                                        Result                  Clocks
-=========================================  ======================  =========
-IDENTIFY with estimate, N = 1,024, K = 2   committed               28,147
+=========================================  ===========================  =========
+Run                                        Result                       Clocks
+=========================================  ===========================  =========
+IDENTIFY with estimate, N = 1,024, K = 2   committed                    29,527
 estimated delay and step                   66.0012, 8,272
 NMSE of bypass and candidate               -37.9 dB, -64.8 dB
-MONITOR through the committed set          -65.1 dB                1,189
-TRACK                                      committed, -65.5 dB     30,488
-VERIFY of the reloaded IDENTIFY set        committed, -64.9 dB     3,484
+MONITOR through the committed set          -63.4 dB                     1,189
+TRACK, eight pooled segments               ERR_NOT_BETTER, -64.6 dB     46,376
+VERIFY of the reloaded IDENTIFY set        committed, -65.0 dB          3,485
 IDENTIFY with ALIGN_FIXED, KNOWN clear     ERR_NO_ALIGNMENT
-IDENTIFY with ALIGN_FIXED                  committed               28,416
-ABORT during IDENTIFY                      ERR_ABORTED             2,590
+IDENTIFY with ALIGN_FIXED                  committed                    29,441
+ABORT during IDENTIFY                      ERR_ABORTED                  2,591
 IDENTIFY, delay on the guard lag           ERR_OUT_OF_WINDOW
-ABORT during the estimate                  ERR_ABORTED             8,296
-IDENTIFY, N = 8,192, K = 8, L = 16         committed               724,837
+ABORT during the estimate                  ERR_ABORTED                  5,097
+IDENTIFY, N = 8,192, K = 8, L = 16         ERR_CAP_REJECTS              166,737
 Small-cell IDENTIFY                        committed
 Small-cell MONITOR after IDENTIFY          -49.3 dB
-=========================================  ======================  =========
+=========================================  ===========================  =========
+
+The Small-cell rows are from an earlier run. ``test-seq_unit`` fails at
+present. TRACK now takes longer, so every later job of the sequence starts
+at another point of the tone traffic. In the ABORT sweep the IDENTIFY that
+should reach PHASE_BASELINE estimates the delay as 65 + 0xFFE8/2^16
+samples, one integer below the plant's 66, and its next capture fails with
+``ERR_CAP_REJECTS`` after 17 slip rejections. PHASE_BASELINE is therefore
+never aborted. The run at N = 8,192 fails in the same way in its first
+IDENTIFY (65.9999 samples), before any trial has run.
 
 The clocks from the ABORT write to the interrupt in the sweep were as
 follows, against the bound ``256 + W + R``.
@@ -638,33 +648,58 @@ IDENTIFY        REF                        16        256
 IDENTIFY        SETTLE                     93        256
 IDENTIFY        INIT                       572       768
 IDENTIFY        CAPTURE                    88        256
-IDENTIFY        ALIGN                      6,891     14,768
+IDENTIFY        ALIGN                      3,687     14,768
 IDENTIFY        UPDATE                     615       768
 IDENTIFY        FIT                        49        35,256
 IDENTIFY        SOLVE                      13,426    35,256
 IDENTIFY        LUT                        1,087     35,256
-IDENTIFY        BASELINE                   91        35,256
+IDENTIFY        BASELINE                   not seen  35,256
 IDENTIFY        TRIAL                      53        256
 IDENTIFY        VERIFY                     55        768
 IDENTIFY        DECIDE                     62        256
 IDENTIFY        RESTORE                    1         768
-TRACK           CAPTURE                    14        256
+TRACK           CAPTURE                    13        256
 TRACK           UPDATE                     572       768
 TRACK           FIT                        48        35,256
 TRACK           SOLVE                      13,563    35,256
 TRACK           LUT                        1,087     35,256
 TRACK           TRIAL                      6,042     6,256
-TRACK           VERIFY                     6,048     6,768
-TRACK           DECIDE                     6,050     6,256
+TRACK           VERIFY                     6,047     6,768
+TRACK           DECIDE                     6,042     6,256
 TRACK           RESTORE                    1         6,256
 ==============  =========================  ========  ========
 
 The run at N = 8,192 captures its own yd and is started by hand with
-``+ITERATIONS=8 +LOG2_L=4 +LOG2_N=13 +OWN_REF`` on the same testbench. Its
-first IDENTIFY, with the estimate, takes 724,837 clocks against the limit of
-800,000. An IDENTIFY with ``ALIGN_FIXED`` set on a REF loaded by a REF_CAPTURE
-takes 710,257 clocks. Only these two figures are taken from this run, because
-the later steps of the smoke sequence assume the short capture. The solve takes about 21,000
-clocks of the 35,000-clock budget for the solve and the build. In the small
-run it sets the length of the job, and in the full run it is hidden under
-the baseline capture.
+``+ITERATIONS=8 +LOG2_L=4 +LOG2_N=13 +OWN_REF`` on the same testbench. An
+earlier observation unit gave 724,837 clocks for its first IDENTIFY, with
+the estimate, and 710,257 clocks for an IDENTIFY with ``ALIGN_FIXED`` set on
+a REF loaded by a REF_CAPTURE, against the limit of 800,000. The run
+described above could not repeat them. The solve takes about 21,000 clocks
+of the 35,000-clock budget for the solve and the build. In the small run it
+sets the length of the job, and in the full run it is hidden under the
+baseline capture.
+
+``make test-seq_noise`` runs the same testbench with Gaussian noise of
+0.005 of full scale rms per component added at the ORx port (about 30 dB
+SNR), N = 4,096, L = 4 and the plant alignment programmed. It checks that
+the noise energy kept by IDENTIFY, times N, lies within 0.5 dB of the error
+energy of a MONITOR run after it, whose distortion lies far below the noise.
+The two estimates spread by about 0.12 dB (one standard deviation) at this
+N. The run gave -0.079 dB at a MONITOR NMSE of -30.66 dB.
+
+The decision rules are checked at the top level by the tests below.
+``identify_low_drive`` commits a set at full drive with a margin of 0 dB and
+then runs IDENTIFY at a peak of 0.3 of full scale, which must not commit.
+``identify_track_noisy`` runs TRACK at 20 dB ORx SNR after a PA step of
+0.1 dB and 1 degree, with the traffic 3 dB low until the fit starts, and
+fails when a set commits that does not beat the live set's true NMSE by the
+margin.
+
+==============================  ==============================================  ================================
+Run                             Result                                          Make target
+==============================  ==============================================  ================================
+IDENTIFY at 0.3 of full scale   ``ERR_LOW_DRIVE``, full-drive NMSE -54.98 dB    ``test-identify_low_drive``
+                                before and after
+TRACK at 20 dB ORx SNR          ``ERR_NOT_BETTER``, pooled live -20.85 dB,      ``test-identify_track_noisy``
+                                candidate -20.54 dB, live set -33.87 dB true
+==============================  ==============================================  ================================

@@ -1,15 +1,17 @@
 # sequencer smoke tests at the top level with a compressing plant of the testbench's own:
 # REF_CAPTURE, IDENTIFY, MONITOR, TRACK, VERIFY and ABORT on the Macro build, refused IDENTIFY
-# on Small-cell
+# on Small-cell, and the ORx noise energy kept by IDENTIFY against a MONITOR
 
 SEQ_UNIT_DIR := $(BUILD)/seq_unit
 SEQ_SMALL_DIR := $(BUILD)/seq_small
+SEQ_NOISE_DIR := $(BUILD)/seq_noise
+SEQ_NOISE_FLAGS := +NOISE_CHECK +ORX_NOISE=0.005 +LOG2_N=12 +LOG2_L=2
 SEQ_UNIT_SEED := 5
 
 # small C++ functions so the compile spreads over every core
 SEQ_UNIT_SPLIT := --output-split 4000 --output-split-cfuncs 400
 
-TESTS += seq_unit seq_small
+TESTS += seq_unit seq_small seq_noise
 
 $(SEQ_UNIT_DIR)/obj/Vozk_tb_seq: $(RTL_MACRO_F) $(wildcard rtl/*.sv) dv/tb/seq/ozk_tb_seq.sv
 	@mkdir -p $(SEQ_UNIT_DIR)
@@ -30,9 +32,16 @@ define seq_run
 	@grep -q '^PASS seq_smoke:' $(1)/sim.log
 endef
 
-.PHONY: test-seq_unit test-seq_small
+.PHONY: test-seq_unit test-seq_small test-seq_noise
 test-seq_unit: $(SEQ_UNIT_DIR)/obj/Vozk_tb_seq
 	$(call seq_run,$(SEQ_UNIT_DIR))
 
 test-seq_small: $(SEQ_SMALL_DIR)/obj/Vozk_tb_seq
 	$(call seq_run,$(SEQ_SMALL_DIR))
+
+test-seq_noise: $(SEQ_UNIT_DIR)/obj/Vozk_tb_seq
+	@rm -rf $(SEQ_NOISE_DIR) && mkdir -p $(SEQ_NOISE_DIR)
+	@cd $(SEQ_NOISE_DIR) && set -o pipefail && \
+	  timeout 300 $(abspath $(SEQ_UNIT_DIR))/obj/Vozk_tb_seq +verilator+seed+$(SEQ_UNIT_SEED) \
+	  $(SEQ_NOISE_FLAGS) 2>&1 | tee sim.log
+	@grep -q '^PASS seq_noise:' $(SEQ_NOISE_DIR)/sim.log

@@ -47,6 +47,7 @@ module ozk_tb_seq
   int iterations;
   int log2_l;
   int log2_n;
+  real orx_noise;
 
   longint unsigned max_clocks;
   longint unsigned cycle;
@@ -117,6 +118,8 @@ module ozk_tb_seq
     if (!$value$plusargs("ITERATIONS=%d", iterations)) iterations = ITERATIONS;
     if (!$value$plusargs("LOG2_L=%d", log2_l)) log2_l = LOG2_L;
     if (!$value$plusargs("LOG2_N=%d", log2_n)) log2_n = LOG2_N;
+    if (!$value$plusargs("ORX_NOISE=%f", orx_noise)) orx_noise = 0.0;
+    run_name = $test$plusargs("NOISE_CHECK") ? "seq_noise" : "seq_smoke";
     cycle = 0;
   end
 
@@ -190,6 +193,15 @@ module ozk_tb_seq
     return ORX_WIDTH'(int'($rtoi(scaled >= 0.0 ? scaled + 0.5 : scaled - 0.5)));
   endfunction
 
+  // Gaussian sample of unit variance, by the Box-Muller method
+  function automatic real gaussian();
+    real first;
+    real second;
+    first  = (real'($urandom) + 1.0) / 4294967297.0;
+    second = real'($urandom) / 4294967296.0;
+    return $sqrt(-2.0 * $ln(first)) * $cos(2.0 * 3.14159265358979 * second);
+  endfunction
+
   always @(posedge clk) begin
     pair_t observed;
     observed = '0;
@@ -211,8 +223,14 @@ module ozk_tb_seq
       re = real'(history[PLANT_CLOCKS-1][lane].i) / 32768.0;
       im = real'(history[PLANT_CLOCKS-1][lane].q) / 32768.0;
       power = re * re + im * im;
-      orx_pair[(2*lane+1)*ORX_WIDTH+:ORX_WIDTH] <= to_orx(re * (1.0 - compression * power));
-      orx_pair[2*lane*ORX_WIDTH+:ORX_WIDTH] <= to_orx(im * (1.0 - compression * power));
+      re = re * (1.0 - compression * power);
+      im = im * (1.0 - compression * power);
+      if (orx_noise > 0.0) begin
+        re += orx_noise * gaussian();
+        im += orx_noise * gaussian();
+      end
+      orx_pair[(2*lane+1)*ORX_WIDTH+:ORX_WIDTH] <= to_orx(re);
+      orx_pair[2*lane*ORX_WIDTH+:ORX_WIDTH] <= to_orx(im);
     end
   end
 
@@ -361,6 +379,7 @@ module ozk_tb_seq
   endfunction
 
   string summary;
+  string run_name;
   logic [31:0] ilc_ctrl;
 
   // alignment starts and the step expected from the measured gain extremes
@@ -525,6 +544,7 @@ module ozk_tb_seq
     logic [31:0] status;
     logic [31:0] clocks;
     logic [1:0] live;
+    logic [31:0] fraction;
     longint unsigned started;
     longint unsigned sent;
     longint bound;
@@ -565,8 +585,21 @@ module ozk_tb_seq
     if (status[20:16] == 5'(ERR_ABORTED)) begin
       check_log(ERR_ABORTED, what);
     end else begin
+      // an unexpected error is shown with the log, rejections and alignment
+      if (!seen && status[20:16] != 5'(ERR_NONE)) begin
+        read_reg(REG_CAP_REJECTS, clocks);
+        $display("seq_smoke: %s: rejections by reason 0x%08h", what, clocks);
+        read_reg(chain_reg(CHAIN, CH_ALIGN_DELAY), clocks);
+        read_reg(chain_reg(CHAIN, CH_ALIGN_FRAC), fraction);
+        $display("seq_smoke: %s: delay word 0x%08h, fraction word 0x%04h", what, clocks,
+                 fraction[15:0]);
+      end
       read_reg(REG_LOG_STATUS, status);
-      for (int entry = 0; entry < int'(status[4:0]); entry++) read_reg(REG_LOG_DATA, clocks);
+      for (int entry = 0; entry < int'(status[4:0]); entry++) begin
+        read_reg(REG_LOG_DATA, clocks);
+        if (!seen)
+          $display("seq_smoke: %s: log code %0d, phase %0d", what, clocks[4:0], clocks[15:12]);
+      end
     end
     check_live(what, live);
   endtask
@@ -894,7 +927,52 @@ module ozk_tb_seq
     check_log(ERR_NONE, "MONITOR");
     summary = $sformatf(
         "Small-cell IDENTIFY committed, candidate %.1f dB, MONITOR %.1f dB against bypass %.1f dB",
-        cand_db, monitor_db, bypass_db);
+        cand_db,
+        monitor_db,
+        bypass_db
+    );
+  endtask
+
+  // The noise energy kept by an IDENTIFY with L of 2 or more, times the samples
+  // of a capture, must match the error energy of a MONITOR behind it, whose
+  // distortion lies far below the ORx noise. The two estimates spread by about
+  // 0.12 dB (one standard deviation) at N = 4,096, so 0.5 dB is allowed.
+  localparam real NOISE_TOLERANCE_DB = 0.5;
+
+  task automatic noise_sequence();
+    logic [31:0] status;
+    logic [31:0] clocks;
+    logic [31:0] error_norm;
+    real noise_energy;
+    real monitor_energy;
+    real ratio_db;
+    real monitor_db;
+    program_alignment(1'b1);
+    run_job(JOB_REF_CAPTURE, 1'b0, status, clocks);
+    if (status[20:16] != 5'd0) failures++;
+    run_job(JOB_IDENTIFY, 1'b1, status, clocks);
+    $display("seq_noise: IDENTIFY result %0d in %0d clocks", status[20:16], clocks);
+    if (status[20:16] != 5'd0) failures++;
+    noise_energy = fp32_value(u_dut.u_seq.u_trial.noise_r[CHAIN]) * real'(1 << log2_n);
+
+    run_job(JOB_MONITOR, 1'b0, status, clocks);
+    if (status[20:16] != 5'd0) failures++;
+    read_reg(chain_reg(CHAIN, CH_NMSE_LIVE_ERR), error_norm);
+    read_nmse(1'b0, monitor_db);
+    monitor_energy = fp32_value(error_norm);
+    if (noise_energy > 0.0 && monitor_energy > 0.0) begin
+      ratio_db = 10.0 * $log10(noise_energy / monitor_energy);
+    end else begin
+      ratio_db = 1.0e9;
+    end
+    $display("seq_noise: noise energy %g, MONITOR error energy %g (NMSE %.2f dB), ratio %.3f dB",
+             noise_energy, monitor_energy, monitor_db, ratio_db);
+    if (!(ratio_db <= NOISE_TOLERANCE_DB && ratio_db >= -NOISE_TOLERANCE_DB)) failures++;
+    summary = $sformatf(
+        "noise energy of IDENTIFY %.3f dB from the MONITOR error energy, at %.2f dB NMSE",
+        ratio_db,
+        monitor_db
+    );
   endtask
 
   initial begin
@@ -920,14 +998,16 @@ module ozk_tb_seq
 
     if (SMALL) begin
       small_sequence();
+    end else if ($test$plusargs("NOISE_CHECK")) begin
+      noise_sequence();
     end else begin
       macro_sequence();
     end
 
     if (failures == 0) begin
-      $display("PASS seq_smoke: %s", summary);
+      $display("PASS %s: %s", run_name, summary);
     end else begin
-      $display("FAIL seq_smoke: %0d failures, %s", failures, summary);
+      $display("FAIL %s: %0d failures, %s", run_name, failures, summary);
     end
     $finish;
   end
