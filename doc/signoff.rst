@@ -490,10 +490,12 @@ not been timed yet.
      - present
    * - ``seq``
      - ``ozk_seq``
-     - 12,096
-     - +1,212.2 ps
-     - ``i_bank_status`` to ``o_bank_op``, without a register
-     - present
+     - 34,040
+     - +1,102.2 ps
+     - ``i_bank_status`` to ``u_trial.floor_high_r``, through the select of
+       the live bank's peak and a 16 x 16 product
+     - present, measured with ``ozk_fp_add.sv`` added to the source list of
+       ``syn/seq/config.mk``, which still lacks it
    * - ``regs``
      - ``ozk_regs``
      - 32,319
