@@ -45,11 +45,11 @@ module ozk_seq_trial
     input  logic i_cap_fail,
     input  err_e i_cap_err,
 
-    output logic o_pass_start,
-    input  logic i_pass_busy,
-    input  logic i_pass_done,
-    input  logic i_pass_fail,
-    input  err_e i_pass_err,
+    output logic  o_pass_start,
+    input  logic  i_pass_busy,
+    input  logic  i_pass_done,
+    input  logic  i_pass_fail,
+    input  err_e  i_pass_err,
     input  fp32_t i_err_norm,
     input  fp32_t i_ref_norm,
 
@@ -77,31 +77,31 @@ module ozk_seq_trial
   localparam int CAND = 1;
 
   typedef enum logic [4:0] {
-    TR_IDLE         = 5'd0,
-    TR_NEXT         = 5'd1,
-    TR_ARM          = 5'd2,
-    TR_ARM_WAIT     = 5'd3,
-    TR_RUN          = 5'd4,
-    TR_BACK         = 5'd5,
-    TR_BACK_WAIT    = 5'd6,
-    TR_BACK_RUN     = 5'd7,
-    TR_CAP          = 5'd8,
-    TR_CAP_RUN      = 5'd9,
-    TR_NMSE         = 5'd10,
-    TR_NMSE_RUN     = 5'd11,
-    TR_POOL         = 5'd12,
-    TR_POOL_RUN     = 5'd13,
-    TR_NOISE        = 5'd14,
-    TR_NOISE_ADD    = 5'd15,
-    TR_NOISE_MUL    = 5'd16,
-    TR_CORRECT      = 5'd17,
-    TR_CORRECT_RUN  = 5'd18,
-    TR_REPORT_LIVE  = 5'd19,
-    TR_REPORT_CAND  = 5'd20,
-    TR_DECIDE       = 5'd21,
-    TR_DECIDE_RUN   = 5'd22,
-    TR_COMMIT       = 5'd23,
-    TR_COMMIT_RUN   = 5'd24
+    TR_IDLE        = 5'd0,
+    TR_NEXT        = 5'd1,
+    TR_ARM         = 5'd2,
+    TR_ARM_WAIT    = 5'd3,
+    TR_RUN         = 5'd4,
+    TR_BACK        = 5'd5,
+    TR_BACK_WAIT   = 5'd6,
+    TR_BACK_RUN    = 5'd7,
+    TR_CAP         = 5'd8,
+    TR_CAP_RUN     = 5'd9,
+    TR_NMSE        = 5'd10,
+    TR_NMSE_RUN    = 5'd11,
+    TR_POOL        = 5'd12,
+    TR_POOL_RUN    = 5'd13,
+    TR_NOISE       = 5'd14,
+    TR_NOISE_ADD   = 5'd15,
+    TR_NOISE_MUL   = 5'd16,
+    TR_CORRECT     = 5'd17,
+    TR_CORRECT_RUN = 5'd18,
+    TR_REPORT_LIVE = 5'd19,
+    TR_REPORT_CAND = 5'd20,
+    TR_DECIDE      = 5'd21,
+    TR_DECIDE_RUN  = 5'd22,
+    TR_COMMIT      = 5'd23,
+    TR_COMMIT_RUN  = 5'd24
   } trial_state_e;
 
   trial_state_e state_r, state_nxt;
@@ -121,16 +121,16 @@ module ozk_seq_trial
 
   // FP32 units: two adders for the pools and the noise correction, one
   // multiplier for the noise energy and its uncertainty
-  logic  add_valid;
+  logic add_valid;
   fp32_t add_a[2];
   fp32_t add_b[2];
-  logic  [1:0] sum_valid;
-  logic  sum_ready;
+  logic [1:0] sum_valid;
+  logic sum_ready;
   fp32_t sum[2];
-  logic  mul_valid;
+  logic mul_valid;
   fp32_t mul_a;
   fp32_t mul_b;
-  logic  product_valid;
+  logic product_valid;
   fp32_t product;
 
   fp32_t seg_err_r, seg_ref_r;
@@ -142,8 +142,7 @@ module ozk_seq_trial
   fp32_t noise_count_r;
   logic pool_cand_r;
 
-  assign op_pending = state_r == TR_ARM_WAIT || state_r == TR_BACK_WAIT ||
-      state_r == TR_COMMIT_RUN;
+  assign op_pending = state_r == TR_ARM_WAIT || state_r == TR_BACK_WAIT || state_r == TR_COMMIT_RUN;
 
   // segments 0, 3, 4 and 7 score the candidate, 1, 2, 5 and 6 the live set
   assign want_cand = !pooled_r || seg_r[0] == seg_r[1];
@@ -208,7 +207,7 @@ module ozk_seq_trial
       TR_RUN: begin
         if (i_running) begin
           cand_on_nxt = 1'b1;
-          state_nxt = TR_CAP;
+          state_nxt   = TR_CAP;
         end
       end
 
@@ -221,7 +220,7 @@ module ozk_seq_trial
       TR_BACK_WAIT: begin
         if (i_bank_op_done) begin
           cand_on_nxt = 1'b0;
-          state_nxt = TR_BACK_RUN;
+          state_nxt   = TR_BACK_RUN;
         end
       end
 
@@ -265,7 +264,7 @@ module ozk_seq_trial
           end else if (seg_r != '0) begin
             state_nxt = TR_NOISE;
           end else if (i_log2_l != '0) begin
-            seg_nxt = SEG_W'(1);
+            seg_nxt   = SEG_W'(1);
             state_nxt = TR_CAP;
           end else begin
             state_nxt = TR_DECIDE;
@@ -281,7 +280,7 @@ module ozk_seq_trial
 
       TR_POOL_RUN: begin
         if (sum_ready) begin
-          seg_nxt = seg_r + 1'b1;
+          seg_nxt   = seg_r + 1'b1;
           state_nxt = seg_r == SEG_W'(SEGMENTS - 1) ? TR_CORRECT : TR_NEXT;
         end
       end
@@ -374,7 +373,7 @@ module ozk_seq_trial
       cand_on_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
-      stop_r <= stop_nxt;
+      stop_r  <= stop_nxt;
       if (state_r == TR_IDLE && i_start) pooled_r <= i_pooled;
       verified_r <= verified_nxt;
       commit_r <= commit_nxt;
@@ -414,9 +413,9 @@ module ozk_seq_trial
   // 3 sqrt(8N) - 4N for log2 N of 10 to 13
   function automatic fp32_t noise_bias(logic [3:0] log2_n);
     case (log2_n)
-      4'd10: return 32'hC56F_0789;
-      4'd11: return 32'hC5F4_0000;
-      4'd12: return 32'hC677_83C5;
+      4'd10:   return 32'hC56F_0789;
+      4'd11:   return 32'hC5F4_0000;
+      4'd12:   return 32'hC677_83C5;
       default: return 32'hC6FA_0000;
     endcase
   endfunction
@@ -553,8 +552,8 @@ module ozk_seq_trial
     if (state_r == TR_REPORT_LIVE || state_r == TR_REPORT_CAND) begin
       o_report = !stop_nxt;
       o_report_candidate = state_r == TR_REPORT_CAND;
-      o_report_err = pool_err_r[state_r == TR_REPORT_CAND];
-      o_report_ref = pool_ref_r[state_r == TR_REPORT_CAND];
+      o_report_err = pool_err_r[state_r==TR_REPORT_CAND];
+      o_report_ref = pool_ref_r[state_r==TR_REPORT_CAND];
     end
   end
 
@@ -631,22 +630,22 @@ module ozk_seq_trial
   peak_t floor_high_r;
   peak_t floor_low_r;
   peak_t floor_r;
-  logic live_bank_r;
+  logic  live_bank_r;
 
   always_comb begin
-    live_peak = bank_peak_r[0][i_live == SEL_BANK1];
+    live_peak = bank_peak_r[0][i_live==SEL_BANK1];
     for (int c = 0; c < CHAINS; c++) begin
-      if (i_chain == CHAIN_W'(c)) live_peak = bank_peak_r[c][i_live == SEL_BANK1];
+      if (i_chain == CHAIN_W'(c)) live_peak = bank_peak_r[c][i_live==SEL_BANK1];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       live_bank_r <= 1'b0;
-      peak_ok_r <= 1'b1;
+      peak_ok_r   <= 1'b1;
     end else begin
       live_bank_r <= i_live != SEL_BYPASS;
-      peak_ok_r <= !live_bank_r || peak_r >= floor_r;
+      peak_ok_r   <= !live_bank_r || peak_r >= floor_r;
     end
   end
 
