@@ -20,8 +20,9 @@ Module              Function
 ``ozk_seq_score``   capture-and-score steps: own REF capture, baseline and
                     live capture with their NMSE or tracking pass, NMSE alarm
 ``ozk_seq_ilc``     init pass and the K iterations of an identification
-``ozk_seq_trial``   trial swap, verification capture, decision, commit or
-                    rollback
+``ozk_seq_trial``   trial swap, verification captures, pooled live segments,
+                    noise energy and verified peak of each chain, decision,
+                    commit or rollback
 ``ozk_seq_fit``     correlator passes, solve and LUT build, theta port of the
                     solver and the LUT generator (Macro build only)
 ``ozk_seq_decide``  FP32 comparison ``a * b * m <= c * d``
