@@ -688,6 +688,15 @@ energy of a MONITOR run after it, whose distortion lies far below the noise.
 The two estimates spread by about 0.12 dB (one standard deviation) at this
 N. The run gave -0.079 dB at a MONITOR NMSE of -30.66 dB.
 
+``make test-seq_peak`` runs IDENTIFY with ``USE_REF`` and ``MARGIN`` at
+0x0200, so that the peak decides. A set identified at full drive must
+commit and keep the largest ``|x|^2`` of REF, read by the testbench through
+the capture window, as its peak. With the traffic at half amplitude the next
+IDENTIFY must end with ``ERR_LOW_DRIVE``, one log entry and the first set
+still live with its peak, and after ``PEAK_TOLERANCE`` is written to 0 the
+same job must commit and keep the new peak. The run kept 338,753,258 and
+85,955,656, equal to the testbench's figures.
+
 The decision rules are checked at the top level by the tests below.
 ``identify_low_drive`` commits a set at full drive with a margin of 0 dB and
 then runs IDENTIFY at a peak of 0.3 of full scale, which must not commit.

@@ -1,17 +1,18 @@
 # sequencer smoke tests at the top level with a compressing plant of the testbench's own:
 # REF_CAPTURE, IDENTIFY, MONITOR, TRACK, VERIFY and ABORT on the Macro build, refused IDENTIFY
-# on Small-cell, and the ORx noise energy kept by IDENTIFY against a MONITOR
+# on Small-cell, the ORx noise energy kept by IDENTIFY against a MONITOR, and the verified peak
 
 SEQ_UNIT_DIR := $(BUILD)/seq_unit
 SEQ_SMALL_DIR := $(BUILD)/seq_small
 SEQ_NOISE_DIR := $(BUILD)/seq_noise
 SEQ_NOISE_FLAGS := +NOISE_CHECK +ORX_NOISE=0.005 +LOG2_N=12 +LOG2_L=2
+SEQ_PEAK_DIR := $(BUILD)/seq_peak
 SEQ_UNIT_SEED := 5
 
 # small C++ functions so the compile spreads over every core
 SEQ_UNIT_SPLIT := --output-split 4000 --output-split-cfuncs 400
 
-TESTS += seq_unit seq_small seq_noise
+TESTS += seq_unit seq_small seq_noise seq_peak
 
 $(SEQ_UNIT_DIR)/obj/Vozk_tb_seq: $(RTL_MACRO_F) $(wildcard rtl/*.sv) dv/tb/seq/ozk_tb_seq.sv
 	@mkdir -p $(SEQ_UNIT_DIR)
@@ -32,7 +33,7 @@ define seq_run
 	@grep -q '^PASS seq_smoke:' $(1)/sim.log
 endef
 
-.PHONY: test-seq_unit test-seq_small test-seq_noise
+.PHONY: test-seq_unit test-seq_small test-seq_noise test-seq_peak
 test-seq_unit: $(SEQ_UNIT_DIR)/obj/Vozk_tb_seq
 	$(call seq_run,$(SEQ_UNIT_DIR))
 
@@ -45,3 +46,10 @@ test-seq_noise: $(SEQ_UNIT_DIR)/obj/Vozk_tb_seq
 	  timeout 300 $(abspath $(SEQ_UNIT_DIR))/obj/Vozk_tb_seq +verilator+seed+$(SEQ_UNIT_SEED) \
 	  $(SEQ_NOISE_FLAGS) 2>&1 | tee sim.log
 	@grep -q '^PASS seq_noise:' $(SEQ_NOISE_DIR)/sim.log
+
+test-seq_peak: $(SEQ_UNIT_DIR)/obj/Vozk_tb_seq
+	@rm -rf $(SEQ_PEAK_DIR) && mkdir -p $(SEQ_PEAK_DIR)
+	@cd $(SEQ_PEAK_DIR) && set -o pipefail && \
+	  timeout 300 $(abspath $(SEQ_UNIT_DIR))/obj/Vozk_tb_seq +verilator+seed+$(SEQ_UNIT_SEED) \
+	  +PEAK_CHECK 2>&1 | tee sim.log
+	@grep -q '^PASS seq_peak:' $(SEQ_PEAK_DIR)/sim.log

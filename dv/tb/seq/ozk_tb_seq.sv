@@ -119,7 +119,9 @@ module ozk_tb_seq
     if (!$value$plusargs("LOG2_L=%d", log2_l)) log2_l = LOG2_L;
     if (!$value$plusargs("LOG2_N=%d", log2_n)) log2_n = LOG2_N;
     if (!$value$plusargs("ORX_NOISE=%f", orx_noise)) orx_noise = 0.0;
-    run_name = $test$plusargs("NOISE_CHECK") ? "seq_noise" : "seq_smoke";
+    run_name = "seq_smoke";
+    if ($test$plusargs("NOISE_CHECK")) run_name = "seq_noise";
+    if ($test$plusargs("PEAK_CHECK")) run_name = "seq_peak";
     cycle = 0;
   end
 
@@ -134,6 +136,7 @@ module ozk_tb_seq
   // traffic
   real tone_freq[TONES];
   real tone_phase[TONES];
+  real traffic_scale = 1.0;
   longint unsigned sample_index;
 
   function automatic logic signed [15:0] to_sample(real value);
@@ -153,8 +156,8 @@ module ozk_tb_seq
     im = 0.0;
     for (int k = 0; k < TONES; k++) begin
       angle = 2.0 * 3.14159265358979 * tone_freq[k] * real'(n) + tone_phase[k] + real'(chain);
-      re += TONE_AMPLITUDE * $cos(angle);
-      im += TONE_AMPLITUDE * $sin(angle);
+      re += traffic_scale * TONE_AMPLITUDE * $cos(angle);
+      im += traffic_scale * TONE_AMPLITUDE * $sin(angle);
     end
     sample.i = to_sample(re);
     sample.q = to_sample(im);
@@ -975,6 +978,96 @@ module ozk_tb_seq
     );
   endtask
 
+  // Verified peak: the kept peak equals the largest |x|^2 in REF, a set
+  // identified at half the amplitude is rolled back with ERR_LOW_DRIVE, and it
+  // commits once PEAK_TOLERANCE is 0.
+  localparam real LOW_DRIVE_SCALE = 0.5;
+
+  task automatic ref_peak(output longint unsigned peak);
+    logic [31:0] word;
+    longint signed sample_i;
+    longint signed sample_q;
+    peak = 0;
+    write_reg(REG_CAP_WINDOW_PAGE, 32'(CAP_MEM_REF));
+    for (int n = 0; n < (1 << log2_n); n++) begin
+      read_reg(WIN_CAP_BASE + 16'(8 * n), word);
+      sample_i = longint'($signed(word[15:0]));
+      read_reg(WIN_CAP_BASE + 16'(8 * n + 4), word);
+      sample_q = longint'($signed(word[15:0]));
+      if (longint'(sample_i * sample_i + sample_q * sample_q) > longint'(peak)) begin
+        peak = longint'(sample_i * sample_i + sample_q * sample_q);
+      end
+    end
+  endtask
+
+  task automatic expect_kept_peak(input string job, input longint unsigned expected);
+    logic [31:0] status;
+    longint unsigned kept;
+    read_reg(chain_reg(CHAIN, CH_STATUS), status);
+    kept = longint'(u_dut.u_seq.u_trial.bank_peak_r[CHAIN][status[1:0]==2'(SEL_BANK1)]);
+    $display("seq_peak: %s kept peak %0d, largest |x|^2 in REF %0d", job, kept, expected);
+    if (kept != expected) failures++;
+  endtask
+
+  task automatic peak_sequence();
+    logic [31:0] status;
+    logic [31:0] clocks;
+    logic [1:0] live;
+    logic [1:0] first_live;
+    longint unsigned full_peak;
+    longint unsigned low_peak;
+    program_alignment(1'b1);
+
+    // a low margin, so that the NMSE comparison passes and the peak decides
+    write_reg(REG_MARGIN, VERIFY_MARGIN);
+
+    // full drive
+    run_job(JOB_REF_CAPTURE, 1'b0, status, clocks);
+    if (status[20:16] != 5'd0) failures++;
+    run_job(JOB_IDENTIFY, 1'b1, status, clocks);
+    $display("seq_peak: IDENTIFY at full drive result %0d", status[20:16]);
+    if (status[20:16] != 5'd0) failures++;
+    check_log(ERR_NONE, "IDENTIFY at full drive");
+    check_live("IDENTIFY at full drive", first_live);
+    ref_peak(full_peak);
+    expect_kept_peak("IDENTIFY at full drive", full_peak);
+
+    // half amplitude, a quarter of the peak power, below the reset floor of one half
+    traffic_scale = LOW_DRIVE_SCALE;
+    run_job(JOB_REF_CAPTURE, 1'b0, status, clocks);
+    if (status[20:16] != 5'd0) failures++;
+    ref_peak(low_peak);
+    run_job(JOB_IDENTIFY, 1'b1, status, clocks);
+    $display("seq_peak: IDENTIFY at half amplitude result %0d", status[20:16]);
+    if (status[20:16] != 5'(ERR_LOW_DRIVE)) failures++;
+    check_log(ERR_LOW_DRIVE, "IDENTIFY at half amplitude");
+    check_live("IDENTIFY at half amplitude", live);
+    if (live != first_live) begin
+      $display("seq_peak: live selection %0d after the rollback, expected %0d", live, first_live);
+      failures++;
+    end
+    expect_kept_peak("rollback", full_peak);
+
+    // accepted on purpose
+    write_reg(REG_PEAK_TOLERANCE, 32'd0);
+    run_job(JOB_IDENTIFY, 1'b1, status, clocks);
+    $display("seq_peak: IDENTIFY at half amplitude with a floor of 0 result %0d", status[20:16]);
+    if (status[20:16] != 5'd0) failures++;
+    check_log(ERR_NONE, "IDENTIFY with a floor of 0");
+    check_live("IDENTIFY with a floor of 0", live);
+    if (live == first_live) begin
+      $display("seq_peak: the set identified with a floor of 0 did not go live");
+      failures++;
+    end
+    expect_kept_peak("IDENTIFY with a floor of 0", low_peak);
+    traffic_scale = 1.0;
+    summary = $sformatf(
+        "kept peaks %0d and %0d, rollback with ERR_LOW_DRIVE, commit with a floor of 0",
+        full_peak,
+        low_peak
+    );
+  endtask
+
   initial begin
     failures = 0;
     psel = 1'b0;
@@ -1000,6 +1093,8 @@ module ozk_tb_seq
       small_sequence();
     end else if ($test$plusargs("NOISE_CHECK")) begin
       noise_sequence();
+    end else if ($test$plusargs("PEAK_CHECK")) begin
+      peak_sequence();
     end else begin
       macro_sequence();
     end
