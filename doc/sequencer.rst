@@ -20,8 +20,9 @@ Module              Function
 ``ozk_seq_score``   capture-and-score steps: own REF capture, baseline and
                     live capture with their NMSE or tracking pass, NMSE alarm
 ``ozk_seq_ilc``     init pass and the K iterations of an identification
-``ozk_seq_trial``   trial swap, verification capture, decision, commit or
-                    rollback
+``ozk_seq_trial``   trial swap, verification captures, pooled live segments,
+                    noise energy and verified peak of each chain, decision,
+                    commit or rollback
 ``ozk_seq_fit``     correlator passes, solve and LUT build, theta port of the
                     solver and the LUT generator (Macro build only)
 ``ozk_seq_decide``  FP32 comparison ``a * b * m <= c * d``
@@ -54,8 +55,8 @@ ABORT        7     stops the running job at its next safe point             neve
 ===========  ====  ======================================================  ======================
 
 The parameters of the register block (``ILC_*``, ``CAP_*``, ``SOLVER_*``,
-``TRACK_MU``, ``MARGIN``, ``NMSE_ALARM``) and the alignment of the chain are
-latched on the clock the job starts, so a write during a job takes effect at
+``TRACK_MU``, ``MARGIN``, ``NMSE_ALARM``, ``PEAK_TOLERANCE``) and the
+alignment of the chain are latched on the clock the job starts, so a write during a job takes effect at
 the next job. Outside a job the units see the registers themselves, which
 matters for the settle count of a steer to ``CAP_CTRL.ORX_SELECT``. The
 datapath configuration of the chain cannot change while the job owns it,
@@ -114,11 +115,14 @@ the step, and ``ITERATION`` shows k.
    trial is requested. The candidate is flipped in at the next repetition
    start of the playback (PHASE_TRIAL).
 #. The verification capture and its NMSE pass are taken (PHASE_VERIFY). Their
-   norms go to ``CH_NMSE_CAND_*``.
+   norms go to ``CH_NMSE_CAND_*``. With L of 2 or more a capture of one
+   repetition and its NMSE pass follow, which measure the noise energy of
+   the chain (see Live scoring).
 #. The candidate is committed when
-   ``err_cand * ref_live * M <= err_live * ref_cand`` and rolled back
-   otherwise (PHASE_DECIDE). A rollback ends the job with ``ERR_NOT_BETTER``,
-   which the bank manager logs.
+   ``err_cand * ref_live * M <= err_live * ref_cand`` and its verified peak
+   meets the floor set by the live bank (PHASE_DECIDE). Otherwise it is
+   rolled back, and the job ends with ``ERR_NOT_BETTER``, which the bank
+   manager logs, or with ``ERR_LOW_DRIVE`` as described under Decision.
 #. The chain returns to traffic and the shadow bank is released
    (PHASE_RESTORE).
 
@@ -179,10 +183,9 @@ through the live set. The tracking pass writes gamma times the error into
 PLAY0 and its norms are the live NMSE. The correlator then runs the Gram and
 H^H r passes on the live x in REF, the solver forms theta_live + mu *
 delta_theta from the live bank's theta, and the LUT generator builds the
-shadow bank. The trial flips at a slot strobe in traffic, the verification is
-a second live capture with its NMSE pass, and commit or rollback follow as in
-IDENTIFY. The live set and the candidate are scored on different traffic, so
-``MARGIN`` must cover the NMSE spread between segments.
+shadow bank. The live set and the candidate are then scored on eight
+interleaved live segments in traffic, and commit or rollback follow by the
+rule given under Live scoring.
 
 In the Small-cell build the fit step of IDENTIFY and TRACK is the bin fitter
 (``ozk_bin_fit``), started and awaited through the same start, abort, done
@@ -210,19 +213,112 @@ products ``err_cand * ref_live * M`` and ``err_live * ref_cand`` are each
 rounded to nearest even, so a candidate within one or two units in the last
 place of the boundary can fall either way. Equality commits.
 
-Two rules of the decision are specified but not built in this release, and
-the tests that show their absence are listed as known failures.
+Verified peak
+~~~~~~~~~~~~~
 
-* Verified peak. Each committed bank keeps the peak ``|yd|`` of the
-  verification capture that committed it. A candidate whose verification
-  peak lies below the live bank's by more than a programmed tolerance is
-  rolled back with its own error code, logged in PHASE_DECIDE, because its
-  upper LUT nodes were never exercised (``identify_low_drive``).
-* Pooled live scoring. TRACK scores the live set and the candidate over
-  several interleaved traffic segments, pools the norms, subtracts the ORx
-  noise energy measured during identification and rolls back a candidate
-  whose gain lies within the estimation uncertainty
-  (``identify_track_noisy``).
+A candidate verified at low drive has never exercised its upper LUT nodes,
+so it must not replace a set verified at higher drive. Each bank that a job
+commits therefore keeps the peak power of its verification capture
+
+``P = max(I^2 + Q^2)``
+
+over the pairs at the input of the job's chain while the verification
+capture runs. In IDENTIFY and VERIFY that input is the playback of REF, so
+``P`` is the largest ``|yd|^2`` in REF. In TRACK it is the traffic of the
+four live segments scored on the candidate. The squares are exact and ``P`` is kept as a
+32-bit unsigned integer per chain and bank.
+
+When the NMSE comparison passes, the candidate's ``P`` is compared with the
+floor
+
+``F = floor(P_live * FLOOR / 2^16)``
+
+where ``P_live`` is the peak kept for the live bank and ``FLOOR`` is
+``PEAK_TOLERANCE.FLOOR`` latched at the job start. A candidate with
+``P < F`` is rolled back, and the job ends with ``ERR_LOW_DRIVE``, logged
+once by the sequencer in PHASE_DECIDE. A candidate that fails the NMSE
+comparison ends with ``ERR_NOT_BETTER`` whatever its peak. While the live
+selection is bypass there is no floor. ``FLOOR`` = 0 accepts any drive, and
+software writes it to replace a set on purpose with one verified at lower
+drive. A TRACK on traffic loaded more than the tolerance below the load at
+which the live set was verified also ends with ``ERR_LOW_DRIVE``.
+
+Only the peak of the live bank is ever read, and a live bank is always
+committed, so the kept value of a bank that is empty or loaded is never
+used.
+
+================================================  =========================================
+Event                                             Kept peak
+================================================  =========================================
+reset                                             cleared, both banks empty
+commit by IDENTIFY, TRACK or VERIFY               ``P`` of its verification, for that bank
+rollback, ABORT                                   unchanged
+``CH_CTRL.DISCARD``                               shadow bank empty, its peak unused
+APB load into the shadow bank                     unused until VERIFY commits the load
+                                                  with its own ``P``
+datapath configuration write                      both banks empty, no floor until the
+                                                  next commit
+DPD disable, DPD enable                           unchanged, no floor while in bypass
+================================================  =========================================
+
+The peak is not mapped to a register.
+
+Live scoring
+~~~~~~~~~~~~
+
+TRACK scores both sets on the same traffic. After the fit it takes eight
+live segments, each a live capture of N samples with its NMSE pass, in the
+order candidate, live, live, candidate, candidate, live, live, candidate.
+This order cancels a load that drifts linearly over the segments. Before a
+segment of the other set the chain is flipped, to the candidate by a trial
+request and back to the live set by an ABORT request, which rolls the trial
+back without a log entry. A TRACK therefore makes five flips, each at a slot
+strobe or after the strobe timeout. The error and reference norms of each
+set are summed in FP32 into ``E_live``, ``R_live``, ``E_cand`` and
+``R_cand``, which are written to ``CH_NMSE_LIVE_*`` and ``CH_NMSE_CAND_*``
+before the decision. The first live capture, from which the fit works, is
+not pooled. ``JOB_STATUS`` shows PHASE_TRIAL during a flip, PHASE_VERIFY
+during a segment and PHASE_DECIDE from the noise correction on.
+
+The ORx noise energy is measured by every IDENTIFY and VERIFY with L of 2
+or more. Right after the verification capture of L repetitions (error norm
+``E_L``) a capture of one repetition is taken with its NMSE pass (error
+norm ``E_1``). Both play yd through the candidate, so their distortion is
+the same and the difference of the two norms is noise. The noise energy
+per sample of the chain is
+
+``eta = (E_1 - E_L) * L / ((L - 1) * N)``
+
+or 0 when the difference is negative. It is kept per chain in FP32, cleared
+by reset, and replaced by every such measurement, whether the candidate
+commits or not. A job with L = 1 leaves it unchanged.
+
+With ``n = 4N`` samples per set, TRACK forms
+
+``E'_live = max(0, E_live - n * eta)``
+
+``E'_cand = E_cand - n * eta + 3 * sqrt(2n) * eta``
+
+and commits when ``E'_cand * R_live * M <= E'_live * R_cand`` and the
+verified peak meets the floor. The term ``3 * sqrt(2n) * eta`` is three
+standard deviations of the difference between the noise energies of two
+pools of n samples, so a candidate whose gain lies within that uncertainty
+is rolled back with ``ERR_NOT_BETTER``. With ``eta`` = 0 the rule is the
+comparison of the pooled norms. ``n * eta`` is formed by an exponent shift,
+``eta`` times ``3 * sqrt(8N) - 4N`` by one FP32 multiply with the constant
+below, and the two sums by FP32 adds rounded to nearest even.
+
+==========  ======================  ==============
+log2 N      ``3 * sqrt(8N) - 4N``   FP32
+==========  ======================  ==============
+10          -3,824.471              0xC56F0789
+11          -7,808                  0xC5F40000
+12          -15,840.942             0xC67783C5
+13          -32,000                 0xC6FA0000
+==========  ======================  ==============
+
+The live captures do not count the samples whose Farrow window runs off
+either end, so the noise removed from a pool is slightly more than it holds.
 
 REF owner tag
 -------------
@@ -357,6 +453,7 @@ i_solver_cfg         in   solver_cfg_t              solver parameters of the reg
 i_align              in   align_t [CHAINS]          alignment of every chain
 i_margin             in   [15:0]                    ``MARGIN``, unsigned Q4.12
 i_nmse_alarm         in   fp32_t                    ``NMSE_ALARM``
+i_peak_tolerance     in   [15:0]                    ``PEAK_TOLERANCE``, unsigned Q0.16
 i_timer_interval     in   [31:0]                    ``TIMER_INTERVAL``
 i_auto_track         in   logic                     ``AUTO_CTRL.TRACK``
 i_auto_monitor       in   logic                     ``AUTO_CTRL.MONITOR``
@@ -379,6 +476,7 @@ i_ref_written        in   logic                     an APB write into REF comple
 i_bank_status        in   bank_status_t [CHAINS]    bank manager status
 i_act_sel            in   sel_e [CHAINS]            actuator selection of the input stage
 i_act_drain          in   [CHAINS-1:0]              actuator drains pairs of the old selection
+i_tap                in   tap_stream_t [CHAINS]     chain input taps, for the verified peak
 o_job_busy           out  logic                     a job owns ``o_job_chain``
 o_job_chain          out  [CHAIN_W-1:0]             chain of the job and of its bank requests
 o_job_bypass         out  logic                     bypass requested for the job's chain
@@ -451,6 +549,9 @@ Assertions
 * an unwind reaches idle within 65,536 clocks plus ``CAP_WATCHDOG`` plus
   ``STROBE_TIMEOUT``,
 * a commit is requested only after a verification capture of a running trial,
+  and only when the candidate's peak meets the floor,
+* a decision is started only while the candidate is flipped in, and a
+  pooled TRACK goes back to the live set only between its segments,
 * a trial is requested only while the shadow window is open and neither the
   solver nor the LUT generator is running,
 * one bank request is outstanding at a time and each is answered,
@@ -510,24 +611,33 @@ IDENTIFY and to stay in bypass, so it fails now that the bin fitter is wired
 in. In its run IDENTIFY committed with ``ERR_NONE``, and MONITOR through the
 committed set gave -49.3 dB against -32.0 dB in bypass.
 
-=========================================  ======================  =========
-Run                                        Result                  Clocks
-=========================================  ======================  =========
-IDENTIFY with estimate, N = 1,024, K = 2   committed               28,147
+=========================================  ===========================  =========
+Run                                        Result                       Clocks
+=========================================  ===========================  =========
+IDENTIFY with estimate, N = 1,024, K = 2   committed                    29,527
 estimated delay and step                   66.0012, 8,272
 NMSE of bypass and candidate               -37.9 dB, -64.8 dB
-MONITOR through the committed set          -65.1 dB                1,189
-TRACK                                      committed, -65.5 dB     30,488
-VERIFY of the reloaded IDENTIFY set        committed, -64.9 dB     3,484
+MONITOR through the committed set          -63.4 dB                     1,189
+TRACK, eight pooled segments               ERR_NOT_BETTER, -64.6 dB     46,376
+VERIFY of the reloaded IDENTIFY set        committed, -65.0 dB          3,485
 IDENTIFY with ALIGN_FIXED, KNOWN clear     ERR_NO_ALIGNMENT
-IDENTIFY with ALIGN_FIXED                  committed               28,416
-ABORT during IDENTIFY                      ERR_ABORTED             2,590
+IDENTIFY with ALIGN_FIXED                  committed                    29,441
+ABORT during IDENTIFY                      ERR_ABORTED                  2,591
 IDENTIFY, delay on the guard lag           ERR_OUT_OF_WINDOW
-ABORT during the estimate                  ERR_ABORTED             8,296
-IDENTIFY, N = 8,192, K = 8, L = 16         committed               724,837
+ABORT during the estimate                  ERR_ABORTED                  5,097
+IDENTIFY, N = 8,192, K = 8, L = 16         ERR_CAP_REJECTS              166,737
 Small-cell IDENTIFY                        committed
 Small-cell MONITOR after IDENTIFY          -49.3 dB
-=========================================  ======================  =========
+=========================================  ===========================  =========
+
+The Small-cell rows are from an earlier run. ``test-seq_unit`` fails at
+present. TRACK now takes longer, so every later job of the sequence starts
+at another point of the tone traffic. In the ABORT sweep the IDENTIFY that
+should reach PHASE_BASELINE estimates the delay as 65 + 0xFFE8/2^16
+samples, one integer below the plant's 66, and its next capture fails with
+``ERR_CAP_REJECTS`` after 17 slip rejections. PHASE_BASELINE is therefore
+never aborted. The run at N = 8,192 fails in the same way in its first
+IDENTIFY (65.9999 samples), before any trial has run.
 
 The clocks from the ABORT write to the interrupt in the sweep were as
 follows, against the bound ``256 + W + R``.
@@ -539,33 +649,67 @@ IDENTIFY        REF                        16        256
 IDENTIFY        SETTLE                     93        256
 IDENTIFY        INIT                       572       768
 IDENTIFY        CAPTURE                    88        256
-IDENTIFY        ALIGN                      6,891     14,768
+IDENTIFY        ALIGN                      3,687     14,768
 IDENTIFY        UPDATE                     615       768
 IDENTIFY        FIT                        49        35,256
 IDENTIFY        SOLVE                      13,426    35,256
 IDENTIFY        LUT                        1,087     35,256
-IDENTIFY        BASELINE                   91        35,256
+IDENTIFY        BASELINE                   not seen  35,256
 IDENTIFY        TRIAL                      53        256
 IDENTIFY        VERIFY                     55        768
 IDENTIFY        DECIDE                     62        256
 IDENTIFY        RESTORE                    1         768
-TRACK           CAPTURE                    14        256
+TRACK           CAPTURE                    13        256
 TRACK           UPDATE                     572       768
 TRACK           FIT                        48        35,256
 TRACK           SOLVE                      13,563    35,256
 TRACK           LUT                        1,087     35,256
 TRACK           TRIAL                      6,042     6,256
-TRACK           VERIFY                     6,048     6,768
-TRACK           DECIDE                     6,050     6,256
+TRACK           VERIFY                     6,047     6,768
+TRACK           DECIDE                     6,042     6,256
 TRACK           RESTORE                    1         6,256
 ==============  =========================  ========  ========
 
 The run at N = 8,192 captures its own yd and is started by hand with
-``+ITERATIONS=8 +LOG2_L=4 +LOG2_N=13 +OWN_REF`` on the same testbench. Its
-first IDENTIFY, with the estimate, takes 724,837 clocks against the limit of
-800,000. An IDENTIFY with ``ALIGN_FIXED`` set on a REF loaded by a REF_CAPTURE
-takes 710,257 clocks. Only these two figures are taken from this run, because
-the later steps of the smoke sequence assume the short capture. The solve takes about 21,000
-clocks of the 35,000-clock budget for the solve and the build. In the small
-run it sets the length of the job, and in the full run it is hidden under
-the baseline capture.
+``+ITERATIONS=8 +LOG2_L=4 +LOG2_N=13 +OWN_REF`` on the same testbench. An
+earlier observation unit gave 724,837 clocks for its first IDENTIFY, with
+the estimate, and 710,257 clocks for an IDENTIFY with ``ALIGN_FIXED`` set on
+a REF loaded by a REF_CAPTURE, against the limit of 800,000. The run
+described above could not repeat them. The solve takes about 21,000 clocks
+of the 35,000-clock budget for the solve and the build. In the small run it
+sets the length of the job, and in the full run it is hidden under the
+baseline capture.
+
+``make test-seq_noise`` runs the same testbench with Gaussian noise of
+0.005 of full scale rms per component added at the ORx port (about 30 dB
+SNR), N = 4,096, L = 4 and the plant alignment programmed. It checks that
+the noise energy kept by IDENTIFY, times N, lies within 0.5 dB of the error
+energy of a MONITOR run after it, whose distortion lies far below the noise.
+The two estimates spread by about 0.12 dB (one standard deviation) at this
+N. The run gave -0.079 dB at a MONITOR NMSE of -30.66 dB.
+
+``make test-seq_peak`` runs IDENTIFY with ``USE_REF`` and ``MARGIN`` at
+0x0200, so that the peak decides. A set identified at full drive must
+commit and keep the largest ``|x|^2`` of REF, read by the testbench through
+the capture window, as its peak. With the traffic at half amplitude the next
+IDENTIFY must end with ``ERR_LOW_DRIVE``, one log entry and the first set
+still live with its peak, and after ``PEAK_TOLERANCE`` is written to 0 the
+same job must commit and keep the new peak. The run kept 338,753,258 and
+85,955,656, equal to the testbench's figures.
+
+The decision rules are checked at the top level by the tests below.
+``identify_low_drive`` commits a set at full drive with a margin of 0 dB and
+then runs IDENTIFY at a peak of 0.3 of full scale, which must not commit.
+``identify_track_noisy`` runs TRACK at 20 dB ORx SNR after a PA step of
+0.1 dB and 1 degree, with the traffic 3 dB low until the fit starts, and
+fails when a set commits that does not beat the live set's true NMSE by the
+margin.
+
+==============================  ==============================================  ================================
+Run                             Result                                          Make target
+==============================  ==============================================  ================================
+IDENTIFY at 0.3 of full scale   ``ERR_LOW_DRIVE``, full-drive NMSE -54.98 dB    ``test-identify_low_drive``
+                                before and after
+TRACK at 20 dB ORx SNR          ``ERR_NOT_BETTER``, pooled live -20.85 dB,      ``test-identify_track_noisy``
+                                candidate -20.54 dB, live set -33.87 dB true
+==============================  ==============================================  ================================

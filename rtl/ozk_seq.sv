@@ -15,6 +15,7 @@ module ozk_seq
     input align_t [CHAINS-1:0] i_align,
     input logic [15:0] i_margin,
     input fp32_t i_nmse_alarm,
+    input logic [15:0] i_peak_tolerance,
     input logic [31:0] i_timer_interval,
     input logic i_auto_track,
     input logic i_auto_monitor,
@@ -43,6 +44,7 @@ module ozk_seq
     input bank_status_t [CHAINS-1:0] i_bank_status,
     input sel_e [CHAINS-1:0] i_act_sel,
     input logic [CHAINS-1:0] i_act_drain,
+    input tap_stream_t [CHAINS-1:0] i_tap,
     output logic o_job_busy,
     output logic [CHAIN_W-1:0] o_job_chain,
     output logic o_job_bypass,
@@ -161,10 +163,10 @@ module ozk_seq
   logic estimate_r;
   fp32_t alarm_r;
   fp32_t margin_fp_r;
+  logic [15:0] peak_floor_r;
 
   fp32_t live_err_r, live_ref_r;
-  fp32_t cand_err_r, cand_ref_r;
-  logic take_live, take_cand;
+  logic take_live;
 
   // answers of the fit, which can arrive while the main sequence is elsewhere
   logic fit_done_r;
@@ -183,16 +185,22 @@ module ozk_seq
   /* verilator lint_on UNUSEDSIGNAL */
   sel_e act_sel;
   logic act_drain;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the verified peak needs no slot strobe
+  tap_stream_t tap;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     status = i_bank_status[0];
     act_sel = i_act_sel[0];
     act_drain = i_act_drain[0];
+    tap = i_tap[0];
     for (int c = 0; c < CHAINS; c++) begin
       if (chain_r == CHAIN_W'(c)) begin
         status = i_bank_status[c];
         act_sel = i_act_sel[c];
         act_drain = i_act_drain[c];
+        tap = i_tap[c];
       end
     end
   end
@@ -246,15 +254,20 @@ module ozk_seq
 
   assign monitor_decide = job_r == JOB_MONITOR;
 
+  fp32_t trial_a;
+  fp32_t trial_b;
+  fp32_t trial_c;
+  fp32_t trial_d;
+
   ozk_seq_decide u_decide (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_start(decide_start),
-      .i_a    (monitor_decide ? live_err_r : cand_err_r),
-      .i_b    (monitor_decide ? FP_ONE : live_ref_r),
+      .i_a    (monitor_decide ? live_err_r : trial_a),
+      .i_b    (monitor_decide ? FP_ONE : trial_b),
       .i_m    (monitor_decide ? FP_ONE : margin_fp_r),
-      .i_c    (monitor_decide ? live_ref_r : live_err_r),
-      .i_d    (monitor_decide ? alarm_r : cand_ref_r),
+      .i_c    (monitor_decide ? live_ref_r : trial_c),
+      .i_d    (monitor_decide ? alarm_r : trial_d),
       .o_busy (decide_busy),
       .o_done (decide_done),
       .o_pass (decide_pass)
@@ -344,6 +357,12 @@ module ozk_seq
   err_e trial_err;
   phase_e trial_phase;
   logic verified;
+  logic trial_low_drive;
+  logic trial_single;
+  logic trial_report;
+  logic trial_report_candidate;
+  fp32_t trial_report_err;
+  fp32_t trial_report_ref;
   logic candidate_running;
   bank_op_e trial_op;
   logic trial_cap_start;
@@ -353,38 +372,63 @@ module ozk_seq
   assign candidate_running = status.trial == TRIAL_RUNNING &&
       act_sel == (status.shadow ? SEL_BANK1 : SEL_BANK0);
 
-  ozk_seq_trial u_trial (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_start       (trial_start),
-      .i_stop        (trial_stop),
-      .o_busy        (trial_busy),
-      .o_done        (trial_done),
-      .o_commit      (trial_commit),
-      .o_fail        (trial_fail),
-      .o_err         (trial_err),
-      .o_phase       (trial_phase),
-      .o_verified    (verified),
-      .i_shadow_open (status.shadow_open),
-      .i_writing     (i_fit_writing || i_fit_busy),
-      .i_running     (candidate_running),
-      .o_bank_op     (trial_op),
-      .i_bank_op_done(i_bank_op_done),
-      .i_bank_op_ok  (i_bank_op_ok),
-      .o_cap_start   (trial_cap_start),
-      .i_cap_busy    (i_cap_busy),
-      .i_cap_done    (i_cap_done),
-      .i_cap_fail    (i_cap_fail),
-      .i_cap_err     (i_cap_err),
-      .o_pass_start  (trial_pass_start),
-      .i_pass_busy   (i_pass_busy),
-      .i_pass_done   (i_pass_done),
-      .i_pass_fail   (i_pass_fail),
-      .i_pass_err    (i_pass_err),
-      .o_take_norms  (take_cand),
-      .o_decide_start(trial_decide_start),
-      .i_decide_done (decide_done),
-      .i_decide_pass (decide_pass)
+  ozk_seq_trial #(
+      .CHAINS(CHAINS)
+  ) u_trial (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_start           (trial_start),
+      .i_stop            (trial_stop),
+      .i_pooled          (job_r == JOB_TRACK),
+      .o_busy            (trial_busy),
+      .o_done            (trial_done),
+      .o_commit          (trial_commit),
+      .o_fail            (trial_fail),
+      .o_err             (trial_err),
+      .o_phase           (trial_phase),
+      .o_verified        (verified),
+      .o_low_drive       (trial_low_drive),
+      .i_chain           (chain_r),
+      .i_log2_l          (job_log2_l),
+      .i_log2_n          (job_log2_n),
+      .i_tap_valid       (tap.valid),
+      .i_tap_pair        (tap.pair),
+      .i_peak_floor      (peak_floor_r),
+      .i_live            (status.live),
+      .i_shadow          (status.shadow),
+      .i_live_restored   (live_restored),
+      .i_shadow_open     (status.shadow_open),
+      .i_writing         (i_fit_writing || i_fit_busy),
+      .i_running         (candidate_running),
+      .o_bank_op         (trial_op),
+      .i_bank_op_done    (i_bank_op_done),
+      .i_bank_op_ok      (i_bank_op_ok),
+      .o_cap_start       (trial_cap_start),
+      .o_single          (trial_single),
+      .i_cap_busy        (i_cap_busy),
+      .i_cap_done        (i_cap_done),
+      .i_cap_fail        (i_cap_fail),
+      .i_cap_err         (i_cap_err),
+      .o_pass_start      (trial_pass_start),
+      .i_pass_busy       (i_pass_busy),
+      .i_pass_done       (i_pass_done),
+      .i_pass_fail       (i_pass_fail),
+      .i_pass_err        (i_pass_err),
+      .i_err_norm        (i_err_norm),
+      .i_ref_norm        (i_ref_norm),
+      .i_live_err        (live_err_r),
+      .i_live_ref        (live_ref_r),
+      .o_report          (trial_report),
+      .o_report_candidate(trial_report_candidate),
+      .o_report_err      (trial_report_err),
+      .o_report_ref      (trial_report_ref),
+      .o_decide_start    (trial_decide_start),
+      .o_decide_a        (trial_a),
+      .o_decide_b        (trial_b),
+      .o_decide_c        (trial_c),
+      .o_decide_d        (trial_d),
+      .i_decide_done     (decide_done),
+      .i_decide_pass     (decide_pass)
   );
 
   // capture-and-score steps
@@ -759,7 +803,12 @@ module ozk_seq
           failing   = 1'b1;
           fail_code = trial_err;
         end else if (trial_done) begin
-          if (!trial_commit) result_nxt = ERR_NOT_BETTER;
+          if (trial_low_drive) begin
+            result_nxt = ERR_LOW_DRIVE;
+            log_nxt = '{valid: 1'b1, code: ERR_LOW_DRIVE, chain: chain_r, phase: PHASE_DECIDE};
+          end else if (!trial_commit) begin
+            result_nxt = ERR_NOT_BETTER;
+          end
           state_nxt = ST_RESTORE;
         end
       end
@@ -837,7 +886,8 @@ module ozk_seq
       fail_code = ERR_ABORTED;
     end
 
-    if (!failing && cmd_new && state_r != ST_IDLE && !(state_r == ST_START && auto_r)) begin
+    if (!failing && !log_nxt.valid && cmd_new && state_r != ST_IDLE &&
+        !(state_r == ST_START && auto_r)) begin
       log_nxt = '{valid: 1'b1, code: ERR_BUSY, chain: i_job_cmd.chain, phase: phase};
     end
 
@@ -876,13 +926,13 @@ module ozk_seq
     o_cap_start = score_cap_start || ilc_cap_start || trial_cap_start;
     o_cap_mode = score_cap_start ? score_cap_mode : (live_job ? CAP_MODE_LIVE : CAP_MODE_AVERAGED);
     o_cap_use_strobe = slot_start_r && o_cap_mode == CAP_MODE_REFERENCE;
-    o_cap_log2_l = o_cap_mode == CAP_MODE_AVERAGED ? job_log2_l : '0;
+    o_cap_log2_l = o_cap_mode == CAP_MODE_AVERAGED && !trial_single ? job_log2_l : '0;
     o_pass_start = score_pass_start || ilc_pass_start || trial_pass_start;
     o_pass_kind = ilc_pass_start ? ilc_pass_kind : (score_pass_start ? score_pass_kind : PASS_NMSE);
     o_pass_src = ilc_pass_start ? ilc_pass_src : CAP_MEM_PLAY0;
     o_pass_dst = ilc_pass_start ? ilc_pass_dst : CAP_MEM_PLAY0;
     o_pass_mode = live_job ? CAP_MODE_LIVE : CAP_MODE_AVERAGED;
-    o_pass_log2_l = live_job ? '0 : job_log2_l;
+    o_pass_log2_l = live_job || trial_single ? '0 : job_log2_l;
     o_fit_mode = job_r == JOB_TRACK ? SOLVE_TRACK : SOLVE_IDENTIFY;
     o_fit_rhs_mem = job_r == JOB_TRACK ? CAP_MEM_PLAY0 : last_buffer;
     decide_start = score_decide_start || trial_decide_start;
@@ -958,12 +1008,18 @@ module ozk_seq
       end
 
       o_nmse <= '0;
-      if (take_live || take_cand) begin
+      if (take_live) begin
         o_nmse.valid <= 1'b1;
         o_nmse.chain <= chain_r;
-        o_nmse.candidate <= take_cand;
+        o_nmse.candidate <= 1'b0;
         o_nmse.error_norm <= i_err_norm;
         o_nmse.reference_norm <= i_ref_norm;
+      end else if (trial_report) begin
+        o_nmse.valid <= 1'b1;
+        o_nmse.chain <= chain_r;
+        o_nmse.candidate <= trial_report_candidate;
+        o_nmse.error_norm <= trial_report_err;
+        o_nmse.reference_norm <= trial_report_ref;
       end
     end
   end
@@ -971,13 +1027,10 @@ module ozk_seq
   // decision operands
   always_ff @(posedge i_clk) begin
     if (margin_valid) margin_fp_r <= margin_fp;
+    if (state_r == ST_START) peak_floor_r <= i_peak_tolerance;
     if (take_live) begin
       live_err_r <= i_err_norm;
       live_ref_r <= i_ref_norm;
-    end
-    if (take_cand) begin
-      cand_err_r <= i_err_norm;
-      cand_ref_r <= i_ref_norm;
     end
   end
 
