@@ -15,16 +15,6 @@ Features not yet built
 
    * - Item
      - Reason and state
-   * - Live verification on a noisy observation receiver
-     - TRACK scores the live set and the candidate on two single live
-       captures. At 20 dB observation SNR and with different load on the two
-       segments the margin cannot separate them (second design-review table).
-       Pooled interleaved segments with the noise energy subtracted are not
-       built. ``identify_track_noisy`` shows the fault.
-   * - Peak amplitude of a verified set
-     - A set verified at low drive can replace one verified at full drive
-       (second design-review table). Storing the verified peak and refusing a
-       lower one is not built. ``identify_low_drive`` shows the fault.
    * - Full Macro synthesis and layout
      - Each unit has been synthesized alone (see the sign-off document), and
        every unit meets 307.2 MHz after synthesis at the slow corner. The
@@ -64,23 +54,6 @@ Failing tests
        before the drift). Single live verification captures cannot separate
        the two sets below about -50 dB, the fault that pooled live scoring
        (not built) addresses. The closed loop stays better than -40 dB.
-   * - ``identify_low_drive``
-     - A re-identification at a peak of 0.3 of full scale commits over the set
-       verified at full drive. The full-drive NMSE goes from -55.3 dB to
-       -41.4 dB. The fix is not built (see above).
-   * - ``identify_track_noisy``
-     - At 20 dB ORx SNR, with the TRACK live segment 3 dB below the load of
-       the verification segment, a candidate scored -20.71 dB against a live
-       -17.66 dB commits with a 1 dB margin. Its true NMSE is -30.23 dB
-       against the live set's -33.82 dB. The fix is not built (see above).
-
-Checks that fail or do not run
-------------------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
    * - Check
      - Reason and state
    * - ``make formal``, peak-limit proof
@@ -188,6 +161,16 @@ Weaknesses
    * - Loop gain extremes not readable
      - Jmin and Jmax have no register, so a top-level test sees only the
        step they give and cannot tell which extreme is off.
+   * - Verified peak and ORx noise not readable
+     - The verified peak of each bank and the ORx noise energy that the
+       TRACK decision subtracts are kept per chain but cannot be read
+       through registers. No test checks the noise-corrected decision
+       against an independent value, and in ``identify_track_noisy`` the
+       noise energy comes from the 40 dB identification, far below the
+       20 dB noise of the TRACK.
+   * - Sequencer file size
+     - ``ozk_seq.sv`` (about 1,100 lines) and ``ozk_seq_trial.sv`` (about
+       700 lines) are past the 600-line guide for splitting a module.
    * - Mutant line kept verbatim
      - ``ozk_obs_slip.sv`` assigns ``limit_msb`` and ``center_msb`` from their
        registers only so that the line of mutant M23 keeps its text.

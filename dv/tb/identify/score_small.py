@@ -305,7 +305,7 @@ def score_swaps(run, trace):
     figures.append(f"IDENTIFY {sequence.count('B')} yd pairs in bypass and {sequence.count('C')} through the "
                    f"candidate, {changes} changes, {mixed} mixed")
 
-    # tracking trials in traffic: the live set, then each candidate, and back after a rollback
+    # tracking trials in traffic: the live set, the five flips of each TRACK, and back after a rollback
     first = starts[2]
     last = run.value(f"track{SWAP_TRACKS}_traffic_last", int) - ACT_LATENCY - 8
     rows = common.rows_between(trace, first, last)
@@ -319,7 +319,9 @@ def score_swaps(run, trace):
         choices[name] = actuator_outputs(candidate, trace["tx"][rows])[0]
         code = run.value(f"track{n}_result", int)
         codes.append(code)
-        expected.append(name)
+
+        # pooled segments candidate, live, live, candidate, candidate, live, live, candidate
+        expected += [name, live, name, live, name]
         if code == ERR_NONE:
             live = name
         else:
