@@ -47,13 +47,6 @@ Failing tests
        whole capture to meet the accuracy above. The whole identification
        stays within the specification's 800,000 clocks (740,112 in
        ``identify_clocks``).
-   * - ``track_drift_snr40``
-     - At 40 dB ORx SNR, commanded and timer TRACK stop at -49.7 dB and
-       -49.0 dB after two commits and then roll back with ``ERR_NOT_BETTER``,
-       against the -53.8 dB that the rule of ``track_drift`` allows (-56.8 dB
-       before the drift). Single live verification captures cannot separate
-       the two sets below about -50 dB, the fault that pooled live scoring
-       (not built) addresses. The closed loop stays better than -40 dB.
    * - Check
      - Reason and state
    * - ``make formal``, peak-limit proof
@@ -175,9 +168,7 @@ Weaknesses
      - ``ozk_obs_slip.sv`` assigns ``limit_msb`` and ``center_msb`` from their
        registers only so that the line of mutant M23 keeps its text.
    * - Tracking tests against a wrong loop gain
-     - ``track_drift`` passes at 60 dB ORx SNR but not at 40 dB
-       (``track_drift_snr40``). ``make test-track_gain_model`` shows in the
-       model that only ``track_drift_gain2`` would reject a tracking pass that
+     - ``make test-track_gain_model`` shows in the model that only ``track_drift_gain2`` would reject a tracking pass that
        writes e instead of gamma times e, because the PA gain of
        ``track_drift`` is close to 1.
    * - Format of the complex normalization

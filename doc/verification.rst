@@ -1184,9 +1184,8 @@ the same with a PA gain of 2                within 3 dB in  commanded: -53.5, dr
 (``track_drift_gain2``)                     4 rounds        -42.4, -53.4 dB. Timer: drift -30.4,
                                                             rounds -41.3, -51.4 dB
 the same at 40 dB ORx SNR                   within 3 dB in  commanded: -56.8, drift -30.9, rounds
-(``track_drift_snr40``)                     4 rounds        -40.8, -49.7, -49.7, -49.7 dB (fails).
-                                                            Timer: drift -30.3, rounds -39.7,
-                                                            -49.0, -49.0, -49.0 dB
+(``track_drift_snr40``)                     4 rounds        -41.1, -50.2, -56.7 dB. Timer: drift
+                                                            -30.8, rounds -40.2, -49.3, -56.6 dB
 ==========================================  ==============  =========================================
 
 The 20 dB SNR case with L = 64 is ``identify_align_loop20``. With the
