@@ -1,7 +1,9 @@
 module ozk_obs_cond
   import ozk_pkg::*;
   import ozk_farrow_pkg::*;
-(
+#(
+    parameter int PROBE_LANES = 2
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -15,6 +17,12 @@ module ozk_obs_cond
     input logic signed [ALIGN_GAIN_W-1:0] i_gain_i,
     input logic signed [ALIGN_GAIN_W-1:0] i_gain_q,
     input logic i_obs_bank,
+
+    // two more filter lanes at their own fractions, for the delay refinement
+    input logic i_probe,
+    input logic [PROBE_LANES-1:0][ALIGN_FRAC_W-1:0] i_probe_frac,
+    input logic [PROBE_LANES-1:0] i_probe_back,
+    output logic signed [PROBE_LANES-1:0][1:0][1:0][ADAPT_W-1:0] o_probe_pair,
 
     output cap_req_t o_ref_req,
     input  cap_rsp_t i_ref_rsp,
@@ -30,16 +38,18 @@ module ozk_obs_cond
   localparam int LANES = 2;
   localparam int WORD_LSB = $clog2(CAP_WORD_SAMPLES);
 
-  // OBS runs LEAD pairs ahead of REF and PLAY to fill the filter window
-  localparam int LEAD = 6;
+  // OBS runs LEAD pairs ahead of REF and PLAY to fill the filter window, one
+  // more than the window needs so that a probe lane can reach a sample earlier
+  localparam int LEAD = 7;
   localparam int PREFILL_WORDS = 2;
   localparam int SCALED_W = 17;
   localparam int SCALE_UP = SCALED_W - ORX_W;
   localparam int ROUND_W = ACC_W + SCALE_UP + 1;
-  localparam int HISTORY = 16;
+  localparam int HISTORY = 18;
   localparam int WINDOW = FARROW_TAPS + 1;
   localparam int WINDOW_BASE = HISTORY - LANES - 2 * LEAD;
   localparam int LATENCY = 10;
+  localparam int GAIN_LATENCY = 4;
   localparam int COUNT_W = CAP_INDEX_W;
   localparam int READER_WORDS_W = 3;
 
@@ -54,7 +64,8 @@ module ozk_obs_cond
   logic [3:0] log2_n_r;
   logic [2:0] log2_l_r;
   logic live_r;
-  logic [WORD_LSB-1:0] offset_r;
+  logic [WORD_LSB:0] offset_r;
+  logic [PROBE_LANES-1:0] back_r;
   logic [COUNT_W-1:0] pair_r;
   logic [COUNT_W-1:0] pairs;
   logic [LATENCY-1:0] drain_r;
@@ -65,6 +76,7 @@ module ozk_obs_cond
   logic [CAP_ADDR_W-1:0] addr_mask;
   logic [CAP_ADDR_W-1:0] obs_start_addr;
   logic taps_ready;
+  logic [PROBE_LANES-1:0] probe_ready;
   logic readers_idle;
   logic [READER_WORDS_W-1:0] ref_words;
   logic [READER_WORDS_W-1:0] play_words;
@@ -76,7 +88,7 @@ module ozk_obs_cond
   // first OBS sample of the window, taken modulo N
   assign addr_mask = CAP_ADDR_W'((1 << (i_cond_log2_n - 4'(3))) - 1);
   assign start_index = (i_cond_mode == CAP_MODE_AVERAGED ? CAP_INDEX_W'(i_delay) : '0)
-      + CAP_INDEX_W'(FARROW_FIRST_OFFSET);
+      + CAP_INDEX_W'(FARROW_FIRST_OFFSET) - CAP_INDEX_W'(i_probe);
   assign obs_start_addr = start_index[CAP_INDEX_W-1:WORD_LSB];
 
   assign pairs = COUNT_W'(1 << (log2_n_r - 4'd1));
@@ -101,7 +113,7 @@ module ozk_obs_cond
         end
         ST_PREP: begin
           pair_r <= '0;
-          if (taps_ready && ref_words >= READER_WORDS_W'(PREFILL_WORDS)
+          if (taps_ready && probe_ready == '1 && ref_words >= READER_WORDS_W'(PREFILL_WORDS)
               && play_words >= READER_WORDS_W'(PREFILL_WORDS)
               && obs_words >= READER_WORDS_W'(PREFILL_WORDS)) begin
             state_r <= ST_RUN;
@@ -127,7 +139,8 @@ module ozk_obs_cond
       log2_n_r <= i_cond_log2_n;
       log2_l_r <= i_cond_log2_l;
       live_r   <= i_cond_mode == CAP_MODE_LIVE;
-      offset_r <= start_index[WORD_LSB-1:0];
+      offset_r <= (WORD_LSB + 1)'(start_index[WORD_LSB-1:0]) + (WORD_LSB + 1)'(i_probe);
+      back_r   <= i_probe ? i_probe_back : '0;
     end
   end
 
@@ -216,13 +229,18 @@ module ozk_obs_cond
     end
   end
 
-  // filter window at the fixed offset of this stream
+  // filter windows at the fixed offsets of this stream
   logic signed [FARROW_TAPS:0][1:0][SCALED_W-1:0] window;
+  logic signed [PROBE_LANES-1:0][FARROW_TAPS:0][1:0][SCALED_W-1:0] probe_window;
   logic signed [1:0][1:0][ADAPT_W-1:0] aligned;
+  logic signed [PROBE_LANES-1:0][1:0][1:0][ADAPT_W-1:0] probe_aligned;
 
   always_comb begin
     for (int t = 0; t < WINDOW; t++) begin
       window[t] = history_r[WINDOW_BASE+int'(offset_r)+t];
+      for (int lane = 0; lane < PROBE_LANES; lane++) begin
+        probe_window[lane][t] = history_r[WINDOW_BASE+int'(offset_r)-int'(back_r[lane])+t];
+      end
     end
   end
 
@@ -238,6 +256,33 @@ module ozk_obs_cond
       .i_window(window),
       .o_pair  (aligned)
   );
+
+  for (genvar lane = 0; lane < PROBE_LANES; lane++) begin : g_probe
+    logic signed [GAIN_LATENCY-1:0][1:0][1:0][ADAPT_W-1:0] delay_r;
+
+    ozk_farrow #(
+        .IN_W (SCALED_W),
+        .OUT_W(ADAPT_W)
+    ) u_probe_farrow (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_load  (state_r == ST_IDLE && i_cond_start),
+        .i_frac  (i_probe_frac[lane]),
+        .o_ready (probe_ready[lane]),
+        .i_window(probe_window[lane]),
+        .o_pair  (probe_aligned[lane])
+    );
+
+    // a probe lane runs at unit gain, so only the delay of the gain stage is matched
+    always_ff @(posedge i_clk) begin
+      delay_r[0] <= probe_aligned[lane];
+      for (int stage = 1; stage < GAIN_LATENCY; stage++) begin
+        delay_r[stage] <= delay_r[stage-1];
+      end
+    end
+
+    assign o_probe_pair[lane] = delay_r[GAIN_LATENCY-1];
+  end
 
   ozk_obs_gain u_gain (
       .i_clk   (i_clk),

@@ -1,6 +1,8 @@
 module ozk_obs_refine
   import ozk_pkg::*;
-(
+#(
+    parameter int PROBE_LANES = 2
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -13,10 +15,14 @@ module ozk_obs_refine
     output logic o_cond_start,
     output logic [ALIGN_DELAY_W-1:0] o_cond_delay,
     output logic [ALIGN_FRAC_W-1:0] o_cond_frac,
+    output logic o_cond_probe,
+    output logic [PROBE_LANES-1:0][ALIGN_FRAC_W-1:0] o_probe_frac,
+    output logic [PROBE_LANES-1:0] o_probe_back,
     // the refinement reads the observation and REF of the stream only
     /* verilator lint_off UNUSEDSIGNAL */
     input cond_stream_t i_cond,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic signed [PROBE_LANES-1:0][1:0][1:0][ADAPT_W-1:0] i_probe_pair,
     input logic i_cond_busy,
 
     output logic o_busy,
@@ -32,14 +38,14 @@ module ozk_obs_refine
 );
 
   localparam int LANES = 2;
-  localparam int PROBES = 3;
+  localparam int PROBES = PROBE_LANES + 1;
+  localparam int MAIN = PROBES - 1;
   localparam int VALUES = 2 * PROBES;
   localparam int POS_W = ALIGN_DELAY_W + ALIGN_FRAC_W;
   localparam int QUARTER = 1 << (ALIGN_FRAC_W - 2);
   localparam int OPERAND_W = 16;
   localparam int MULT_W = 2 * OPERAND_W;
   localparam int LANE_W = MULT_W + 1;
-  localparam int TERM_W = MULT_W + 2;
   localparam int SUM_W = 48;
   localparam int SHIFT_W = $clog2(SUM_W);
   localparam int SQUARE_W = MULT_W;
@@ -74,7 +80,6 @@ module ozk_obs_refine
   state_e state_r;
   logic [POS_W-1:0] coarse_r;
   logic [POS_W-1:0] fine_r;
-  logic [1:0] probe_r;
   logic [DRAIN_W-1:0] drain_r;
   logic clear;
   logic gain_pass;
@@ -90,8 +95,8 @@ module ozk_obs_refine
   logic jump;
   logic probe_settled;
   logic [VALUE_W-1:0] square_r;
-  logic signed [SUM_W-1:0] corr_i;
-  logic signed [SUM_W-1:0] corr_q;
+  logic signed [PROBES-1:0][SUM_W-1:0] corr_i;
+  logic signed [PROBES-1:0][SUM_W-1:0] corr_q;
   logic signed [SUM_W-1:0] energy;
   logic signed [VALUES-1:0][SUM_W-1:0] work_r;
   logic [PROBES-1:0][SQUARE_W-1:0] power_r;
@@ -99,12 +104,20 @@ module ozk_obs_refine
   logic signed [FIT_W+1:0] curvature_r;
   logic rise_negative_r;
 
-  // probe positions at a quarter sample either side of the first estimate
-  logic [POS_W-1:0] probe_position;
+  // The three probes sit a quarter sample apart around the first estimate and
+  // run in one pass. The stream itself reads the latest one, and the probe
+  // lanes of the stream read the other two, a sample further back where their
+  // whole part is lower.
+  logic [PROBES-1:0][POS_W-1:0] probe_position;
   logic [POS_W-1:0] read_position_r;
+  logic [PROBE_LANES-1:0][POS_W-1:0] probe_position_r;
   logic position_ready_r;
 
-  assign probe_position = coarse_r + POS_W'(probe_r) * POS_W'(QUARTER) - POS_W'(QUARTER);
+  always_comb begin
+    for (int probe = 0; probe < PROBES; probe++) begin
+      probe_position[probe] = coarse_r + POS_W'(probe) * POS_W'(QUARTER) - POS_W'(QUARTER);
+    end
+  end
 
   // the read position is registered, and a pass starts one clock after it settles
   always_ff @(posedge i_clk) begin
@@ -116,11 +129,22 @@ module ozk_obs_refine
   end
 
   always_ff @(posedge i_clk) begin
-    read_position_r <= state_r == ST_PROBE ? probe_position : fine_r;
+    read_position_r <= state_r == ST_PROBE ? probe_position[MAIN] : fine_r;
+    for (int lane = 0; lane < PROBE_LANES; lane++) begin
+      probe_position_r[lane] <= probe_position[lane];
+    end
   end
 
   assign o_cond_delay = read_position_r[POS_W-1-:ALIGN_DELAY_W];
-  assign o_cond_frac = read_position_r[ALIGN_FRAC_W-1:0];
+  assign o_cond_frac  = read_position_r[ALIGN_FRAC_W-1:0];
+  assign o_cond_probe = state_r == ST_PROBE;
+
+  always_comb begin
+    for (int lane = 0; lane < PROBE_LANES; lane++) begin
+      o_probe_frac[lane] = probe_position_r[lane][ALIGN_FRAC_W-1:0];
+      o_probe_back[lane] = probe_position_r[lane][POS_W-1-:ALIGN_DELAY_W] != o_cond_delay;
+    end
+  end
 
   assign o_cond_start = (state_r == ST_PROBE || state_r == ST_GAIN) && position_ready_r
       && !i_cond_busy;
@@ -170,11 +194,7 @@ module ozk_obs_refine
 
         ST_PROBE_DRAIN: begin
           if (probe_settled) begin
-            if (probe_r == 2'(PROBES - 1)) begin
-              state_r <= ST_NORMALIZE;
-            end else begin
-              state_r <= ST_PROBE;
-            end
+            state_r <= ST_NORMALIZE;
           end
         end
 
@@ -239,9 +259,6 @@ module ozk_obs_refine
     if (state_r == ST_IDLE && i_start) begin
       coarse_r <= {i_delay, i_frac};
       fine_r   <= {i_delay, i_frac};
-      probe_r  <= '0;
-    end else if (state_r == ST_PROBE_DRAIN && probe_settled) begin
-      probe_r <= probe_r + 2'd1;
     end else if (state_r == ST_DIVIDE && divide_done && !divide_by_zero) begin
       if (quotient > DIV_NUM_W'(QUARTER)) begin
         fine_r <= rise_negative_r ? coarse_r - POS_W'(QUARTER) : coarse_r + POS_W'(QUARTER);
@@ -259,23 +276,32 @@ module ozk_obs_refine
     end
   end
 
-  // y conj(yd) and |yd|^2 of every used sample, on 16-bit operands
+  // y conj(yd) of every probe and |yd|^2 of every used sample, on 16-bit operands
   logic [1:0] use_r;
   logic [1:0] use_2_r;
   logic valid_3_r;
   logic [1:0] carry_r;
-  logic signed [OPERAND_W-1:0] y_i[LANES];
-  logic signed [OPERAND_W-1:0] y_q[LANES];
+  logic signed [PROBES-1:0][1:0][1:0][ADAPT_W-1:0] probe_pair;
+  logic signed [OPERAND_W-1:0] y_i[PROBES][LANES];
+  logic signed [OPERAND_W-1:0] y_q[PROBES][LANES];
   logic signed [OPERAND_W-1:0] r_i[LANES];
   logic signed [OPERAND_W-1:0] r_q[LANES];
-  logic signed [MULT_W-1:0] product_r[LANES][6];
-  logic signed [LANE_W-1:0] lane_r[LANES][3];
-  logic signed [TERM_W-1:0] term_r[3];
+  logic signed [MULT_W-1:0] product_r[PROBES][LANES][4];
+  logic signed [MULT_W-1:0] energy_product_r[LANES][2];
+  logic [LANES-1:0][LANE_W-1:0] lane_i_r[PROBES];
+  logic [LANES-1:0][LANE_W-1:0] lane_q_r[PROBES];
+  logic [LANES-1:0][LANE_W-1:0] lane_energy_r;
 
   always_comb begin
+    probe_pair[MAIN] = i_cond.obs_pair;
+    for (int lane = 0; lane < PROBE_LANES; lane++) begin
+      probe_pair[lane] = i_probe_pair[lane];
+    end
     for (int lane = 0; lane < LANES; lane++) begin
-      y_i[lane] = OPERAND_W'(i_cond.obs_pair[lane].i >>> 2);
-      y_q[lane] = OPERAND_W'(i_cond.obs_pair[lane].q >>> 2);
+      for (int probe = 0; probe < PROBES; probe++) begin
+        y_i[probe][lane] = OPERAND_W'($signed(probe_pair[probe][lane][I]) >>> 2);
+        y_q[probe][lane] = OPERAND_W'($signed(probe_pair[probe][lane][Q]) >>> 2);
+      end
       r_i[lane] = OPERAND_W'(i_cond.ref_pair[lane].i >>> 1);
       r_q[lane] = OPERAND_W'(i_cond.ref_pair[lane].q >>> 1);
     end
@@ -301,63 +327,77 @@ module ozk_obs_refine
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      product_r[lane][0] <= y_i[lane] * r_i[lane];
-      product_r[lane][1] <= y_q[lane] * r_q[lane];
-      product_r[lane][2] <= y_q[lane] * r_i[lane];
-      product_r[lane][3] <= y_i[lane] * r_q[lane];
-      product_r[lane][4] <= r_i[lane] * r_i[lane];
-      product_r[lane][5] <= r_q[lane] * r_q[lane];
-      if (use_r[lane]) begin
-        lane_r[lane][0] <= LANE_W'(product_r[lane][0]) + LANE_W'(product_r[lane][1]);
-        lane_r[lane][1] <= LANE_W'(product_r[lane][2]) - LANE_W'(product_r[lane][3]);
-        lane_r[lane][2] <= LANE_W'(product_r[lane][4]) + LANE_W'(product_r[lane][5]);
-      end else begin
-        lane_r[lane] <= '{default: '0};
+      for (int probe = 0; probe < PROBES; probe++) begin
+        product_r[probe][lane][0] <= y_i[probe][lane] * r_i[lane];
+        product_r[probe][lane][1] <= y_q[probe][lane] * r_q[lane];
+        product_r[probe][lane][2] <= y_q[probe][lane] * r_i[lane];
+        product_r[probe][lane][3] <= y_i[probe][lane] * r_q[lane];
       end
-    end
-    for (int part = 0; part < 3; part++) begin
-      term_r[part] <= TERM_W'(lane_r[0][part]) + TERM_W'(lane_r[1][part]);
+      energy_product_r[lane][0] <= r_i[lane] * r_i[lane];
+      energy_product_r[lane][1] <= r_q[lane] * r_q[lane];
     end
   end
 
-  ozk_obs_accumulator #(
-      .TERM_W(TERM_W),
-      .SUM_W (SUM_W)
-  ) u_corr_i (
-      .i_clk  (i_clk),
-      .i_clear(clear),
-      .i_valid(valid_3_r),
-      .i_term (term_r[0]),
-      .o_sum  (corr_i)
-  );
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int probe = 0; probe < PROBES; probe++) begin
+        if (use_r[lane]) begin
+          lane_i_r[probe][lane] <= LANE_W'(product_r[probe][lane][0])
+              + LANE_W'(product_r[probe][lane][1]);
+          lane_q_r[probe][lane] <= LANE_W'(product_r[probe][lane][2])
+              - LANE_W'(product_r[probe][lane][3]);
+        end else begin
+          lane_i_r[probe][lane] <= '0;
+          lane_q_r[probe][lane] <= '0;
+        end
+      end
+      if (use_r[lane]) begin
+        lane_energy_r[lane] <= LANE_W'(energy_product_r[lane][0]) + LANE_W'(energy_product_r[lane][1]);
+      end else begin
+        lane_energy_r[lane] <= '0;
+      end
+    end
+  end
+
+  for (genvar probe = 0; probe < PROBES; probe++) begin : g_probe
+    ozk_obs_accumulator #(
+        .TERM_W(LANE_W),
+        .SUM_W (SUM_W)
+    ) u_corr_i (
+        .i_clk  (i_clk),
+        .i_clear(clear),
+        .i_term (lane_i_r[probe]),
+        .o_sum  (corr_i[probe])
+    );
+
+    ozk_obs_accumulator #(
+        .TERM_W(LANE_W),
+        .SUM_W (SUM_W)
+    ) u_corr_q (
+        .i_clk  (i_clk),
+        .i_clear(clear),
+        .i_term (lane_q_r[probe]),
+        .o_sum  (corr_q[probe])
+    );
+  end
 
   ozk_obs_accumulator #(
-      .TERM_W(TERM_W),
-      .SUM_W (SUM_W)
-  ) u_corr_q (
-      .i_clk  (i_clk),
-      .i_clear(clear),
-      .i_valid(valid_3_r),
-      .i_term (term_r[1]),
-      .o_sum  (corr_q)
-  );
-
-  ozk_obs_accumulator #(
-      .TERM_W(TERM_W),
+      .TERM_W(LANE_W),
       .SUM_W (SUM_W)
   ) u_energy (
       .i_clk  (i_clk),
       .i_clear(clear),
-      .i_valid(valid_3_r),
-      .i_term (term_r[2]),
+      .i_term (lane_energy_r),
       .o_sum  (energy)
   );
 
   // probe sums, then one shift a clock until a sum fills its top bits
   always_ff @(posedge i_clk) begin
     if (state_r == ST_PROBE_DRAIN && probe_settled) begin
-      work_r[2*int'(probe_r)+I] <= corr_i;
-      work_r[2*int'(probe_r)+Q] <= corr_q;
+      for (int probe = 0; probe < PROBES; probe++) begin
+        work_r[2*probe+I] <= corr_i[probe];
+        work_r[2*probe+Q] <= corr_q[probe];
+      end
       shift_r <= '0;
     end else if (state_r == ST_NORMALIZE && !normalized) begin
       for (int value = 0; value < VALUES; value++) begin
@@ -470,8 +510,8 @@ module ozk_obs_refine
       .i_ref_pair      (i_cond.ref_pair),
       .i_threshold     (i_amp_threshold),
       .i_solve         (solve_start),
-      .i_corr_i        (corr_i),
-      .i_corr_q        (corr_q),
+      .i_corr_i        (corr_i[MAIN]),
+      .i_corr_q        (corr_q[MAIN]),
       .i_energy        (energy),
       .o_done          (solve_done),
       .o_zero          (solve_zero),

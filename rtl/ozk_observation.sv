@@ -83,6 +83,8 @@ module ozk_observation
     output logic     [1:0] o_slot
 );
 
+  localparam int PROBE_LANES = 2;
+
   cap_req_t [CAP_CLIENTS-1:0] mem_req;
   cap_rsp_t [CAP_CLIENTS-1:0] mem_rsp;
   logic [REJECT_REASONS-1:0] rep_reject;
@@ -259,6 +261,10 @@ module ozk_observation
   logic refine_cond_start;
   logic [ALIGN_DELAY_W-1:0] refine_cond_delay;
   logic [ALIGN_FRAC_W-1:0] refine_cond_frac;
+  logic refine_cond_probe;
+  logic [PROBE_LANES-1:0][ALIGN_FRAC_W-1:0] probe_frac;
+  logic [PROBE_LANES-1:0] probe_back;
+  logic signed [PROBE_LANES-1:0][1:0][1:0][ADAPT_W-1:0] probe_pair;
   logic [ALIGN_DELAY_W-1:0] refine_delay;
   logic [ALIGN_FRAC_W-1:0] refine_frac;
   logic signed [ALIGN_GAIN_W-1:0] refine_gain_i;
@@ -269,7 +275,9 @@ module ozk_observation
   cond_stream_t cond_raw;
   logic cond_busy_raw;
 
-  ozk_obs_refine u_refine (
+  ozk_obs_refine #(
+      .PROBE_LANES(PROBE_LANES)
+  ) u_refine (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_start         (search_done),
@@ -279,7 +287,11 @@ module ozk_observation
       .o_cond_start    (refine_cond_start),
       .o_cond_delay    (refine_cond_delay),
       .o_cond_frac     (refine_cond_frac),
+      .o_cond_probe    (refine_cond_probe),
+      .o_probe_frac    (probe_frac),
+      .o_probe_back    (probe_back),
       .i_cond          (cond_raw),
+      .i_probe_pair    (probe_pair),
       .i_cond_busy     (cond_busy_raw),
       .o_busy          (refine_busy),
       .o_done          (refine_done),
@@ -395,7 +407,9 @@ module ozk_observation
   localparam int GAIN_FRAC = 18;
   localparam logic signed [ALIGN_GAIN_W-1:0] UNIT_GAIN = ALIGN_GAIN_W'(1 << GAIN_FRAC);
 
-  ozk_obs_cond u_cond (
+  ozk_obs_cond #(
+      .PROBE_LANES(PROBE_LANES)
+  ) u_cond (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_cond_start      (refine_busy ? refine_cond_start : i_cond_start),
@@ -408,6 +422,10 @@ module ozk_observation
       .i_gain_i          (refine_busy ? UNIT_GAIN : i_align.gain_i),
       .i_gain_q          (refine_busy ? '0 : i_align.gain_q),
       .i_obs_bank        (o_obs_bank),
+      .i_probe           (refine_busy && refine_cond_probe),
+      .i_probe_frac      (probe_frac),
+      .i_probe_back      (probe_back),
+      .o_probe_pair      (probe_pair),
       .o_ref_req         (cond_ref_req),
       .i_ref_rsp         (cond_ref_rsp),
       .o_play_req        (mem_req[CLIENT_COND_PLAY]),
