@@ -93,15 +93,21 @@ module ozk_farrow
     end
   end
 
-  // products
-  logic signed [PRODUCT_W-1:0] product[LANES][PARTS][FARROW_TAPS];
+  // Each 17x15 product is split at the sample LSB into a 16x15 product and a
+  // tap selected by that bit, which are added back in the next stage.
+  localparam int HIGH_W = IN_W - 1;
+  localparam int SPLIT_W = HIGH_W + TAP_W;
+
+  logic signed [SPLIT_W-1:0] high_product_r[LANES][PARTS][FARROW_TAPS];
+  logic signed [TAP_W-1:0] low_tap_r[LANES][PARTS][FARROW_TAPS];
   logic signed [TERM_W-1:0] term_r[LANES][PARTS][FARROW_TAPS];
 
-  always_comb begin
+  always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int part = 0; part < PARTS; part++) begin
         for (int k = 0; k < FARROW_TAPS; k++) begin
-          product[lane][part][k] = $signed(i_window[lane+k][part]) * taps_r[k];
+          high_product_r[lane][part][k] <= $signed(i_window[lane+k][part][IN_W-1:1]) * taps_r[k];
+          low_tap_r[lane][part][k] <= i_window[lane+k][part][0] ? taps_r[k] : '0;
         end
       end
     end
@@ -111,24 +117,27 @@ module ozk_farrow
     for (int lane = 0; lane < LANES; lane++) begin
       for (int part = 0; part < PARTS; part++) begin
         for (int k = 0; k < FARROW_TAPS; k++) begin
-          term_r[lane][part][k] <= TERM_W'(product[lane][part][k] >>> TRIM);
+          term_r[lane][part][k] <= TERM_W'(((PRODUCT_W'(high_product_r[lane][part][k]) <<< 1)
+              + PRODUCT_W'(low_tap_r[lane][part][k])) >>> TRIM);
         end
       end
     end
   end
 
-  // sum of six terms over two stages
+  // sum of six terms over two stages, with the rounding constant in the first
   localparam int HALF = FARROW_TAPS / 2;
-  logic signed [TERM_W:0] pair_sum_r[LANES][PARTS][HALF];
+  localparam int PAIR_W = TERM_W + 2;
+  localparam int KEEP_W = SUM_W - OUT_SHIFT;
+  logic signed [PAIR_W-1:0] pair_sum_r[LANES][PARTS][HALF];
   logic signed [SUM_W-1:0] sum_r[LANES][PARTS];
-  logic signed [SUM_W-1:0] rounded[LANES][PARTS];
+  logic signed [KEEP_W-1:0] rounded[LANES][PARTS];
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int part = 0; part < PARTS; part++) begin
         for (int h = 0; h < HALF; h++) begin
-          pair_sum_r[lane][part][h] <= (TERM_W + 1)'(term_r[lane][part][2*h])
-              + (TERM_W + 1)'(term_r[lane][part][2*h+1]);
+          pair_sum_r[lane][part][h] <= PAIR_W'(term_r[lane][part][2*h])
+              + PAIR_W'(term_r[lane][part][2*h+1]) + (h == 0 ? PAIR_W'(1 << (OUT_SHIFT - 1)) : '0);
         end
         sum_r[lane][part] <= SUM_W'(pair_sum_r[lane][part][0]) + SUM_W'(pair_sum_r[lane][part][1])
             + SUM_W'(pair_sum_r[lane][part][2]);
@@ -136,11 +145,11 @@ module ozk_farrow
     end
   end
 
-  // round to the output format and saturate
+  // saturate where the bits above the output are not all copies of its sign
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int part = 0; part < PARTS; part++) begin
-        rounded[lane][part] = (sum_r[lane][part] + SUM_W'(1 << (OUT_SHIFT - 1))) >>> OUT_SHIFT;
+        rounded[lane][part] = KEEP_W'(sum_r[lane][part] >>> OUT_SHIFT);
       end
     end
   end
@@ -148,12 +157,13 @@ module ozk_farrow
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int part = 0; part < PARTS; part++) begin
-        if (rounded[lane][part] > SUM_W'((1 << (OUT_W - 1)) - 1)) begin
-          o_pair[lane][part] <= OUT_W'((1 << (OUT_W - 1)) - 1);
-        end else if (rounded[lane][part] < -SUM_W'(1 << (OUT_W - 1))) begin
-          o_pair[lane][part] <= OUT_W'(-(1 << (OUT_W - 1)));
-        end else begin
+        if (rounded[lane][part][KEEP_W-1:OUT_W-1] == '0
+            || rounded[lane][part][KEEP_W-1:OUT_W-1] == '1) begin
           o_pair[lane][part] <= OUT_W'(rounded[lane][part]);
+        end else begin
+          o_pair[lane][part] <= {
+            rounded[lane][part][KEEP_W-1], {(OUT_W - 1) {~rounded[lane][part][KEEP_W-1]}}
+          };
         end
       end
     end

@@ -48,7 +48,7 @@ module ozk_obs_cond
   localparam int HISTORY = 18;
   localparam int WINDOW = FARROW_TAPS + 1;
   localparam int WINDOW_BASE = HISTORY - LANES - 2 * LEAD;
-  localparam int LATENCY = 10;
+  localparam int LATENCY = 11;
   localparam int GAIN_LATENCY = 4;
   localparam int COUNT_W = CAP_INDEX_W;
   localparam int READER_WORDS_W = 3;

@@ -89,15 +89,14 @@ module ozk_obs_gain
     end
   end
 
+  // saturate where the bits above the output are not all copies of its sign
   function automatic adapt_sample_t round_saturate(logic signed [HALF_W-1:0] value);
     logic signed [HALF_W-1:0] rounded;
     rounded = (value + HALF_W'(1)) >>> 1;
-    if (rounded > HALF_W'((1 << (ADAPT_W - 1)) - 1)) begin
-      return ADAPT_W'((1 << (ADAPT_W - 1)) - 1);
-    end else if (rounded < -HALF_W'(1 << (ADAPT_W - 1))) begin
-      return ADAPT_W'(-(1 << (ADAPT_W - 1)));
+    if (rounded[HALF_W-1:ADAPT_W-1] == '0 || rounded[HALF_W-1:ADAPT_W-1] == '1) begin
+      return ADAPT_W'(rounded);
     end
-    return ADAPT_W'(rounded);
+    return {rounded[HALF_W-1], {(ADAPT_W - 1) {~rounded[HALF_W-1]}}};
   endfunction
 
   always_ff @(posedge i_clk) begin

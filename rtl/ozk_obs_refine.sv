@@ -456,9 +456,7 @@ module ozk_obs_refine
     if (state_r == ST_SQUARE) begin
       rise_r <= $signed({1'b0, fit_power[2]}) - $signed({1'b0, fit_power[0]});
       curvature_r <= $signed(
-          {2'b0, fit_power[1]}
-      ) + $signed(
-          {2'b0, fit_power[1]}
+          {1'b0, fit_power[1], 1'b0}
       ) - $signed(
           {2'b0, fit_power[0]}
       ) - $signed(

@@ -41,7 +41,7 @@ module ozk_obs_search_stream
   localparam int SLICE = PASS_LAGS + PAIR_SAMPLES - 1;
   localparam int MULT_W = 2 * SAMPLE_W;
   localparam int TERM_W = MULT_W + 1;
-  localparam int PAIR_W = TERM_W + 1;
+  localparam int PAIR_HIGH_W = 3;
   localparam int LOW_W = 32;
   localparam int HIGH_W = CORR_W - LOW_W;
   localparam int MAC_STAGES = 4;
@@ -357,7 +357,8 @@ module ozk_obs_search_stream
   // lag t of sample s reads REF at slice position s + 15 - t
   logic signed [PASS_LAGS-1:0][PAIR_SAMPLES-1:0][3:0][MULT_W-1:0] product_r;
   logic signed [PASS_LAGS-1:0][PAIR_SAMPLES-1:0][1:0][TERM_W-1:0] term_r;
-  logic signed [PASS_LAGS-1:0][1:0][PAIR_W-1:0] pair_r;
+  logic [PASS_LAGS-1:0][1:0][LOW_W:0] pair_low_r;
+  logic signed [PASS_LAGS-1:0][1:0][PAIR_HIGH_W-1:0] pair_high_r;
 
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < PASS_LAGS; t++) begin
@@ -393,20 +394,28 @@ module ozk_obs_search_stream
             product_r[t][s][0]
         ));
       end
+      // the two samples of a pair add their low words and their sign bits apart
       for (int c = 0; c < 2; c++) begin
-        pair_r[t][c] <= PAIR_W'($signed(term_r[t][0][c])) + PAIR_W'($signed(term_r[t][1][c]));
+        pair_low_r[t][c] <= {1'b0, term_r[t][0][c][LOW_W-1:0]} + {1'b0, term_r[t][1][c][LOW_W-1:0]};
+        pair_high_r[t][c] <= PAIR_HIGH_W'($signed(
+            term_r[t][0][c]
+        ) >>> LOW_W) + PAIR_HIGH_W'($signed(
+            term_r[t][1][c]
+        ) >>> LOW_W);
       end
     end
   end
 
-  // Sums of 32 low bits and a high word that takes their carry one clock
-  // later. The first term of a pass loads instead of adding, and the
-  // finished sum of the previous pass is read on that same clock.
+  // Sums of 32 low bits and a high word that takes their carry and the high
+  // bits of the pair one clock later. The first term of a pass loads instead
+  // of adding, and the finished sum of the previous pass is read on that same
+  // clock.
   logic pair_valid;
   logic pair_first;
   logic pair_last;
   logic pass_done_r;
-  logic signed [PASS_LAGS-1:0][1:0][PAIR_W-1:0] addend;
+  logic [PASS_LAGS-1:0][1:0][LOW_W-1:0] addend;
+  logic signed [PASS_LAGS-1:0][1:0][HIGH_W-1:0] addend_high;
   logic [PASS_LAGS-1:0][1:0][LOW_W:0] low_sum;
   logic [PASS_LAGS-1:0][1:0][LOW_W-1:0] low_r;
   logic [PASS_LAGS-1:0][1:0] carry_r;
@@ -420,8 +429,10 @@ module ozk_obs_search_stream
   always_comb begin
     for (int t = 0; t < PASS_LAGS; t++) begin
       for (int c = 0; c < 2; c++) begin
-        addend[t][c]  = pair_valid ? pair_r[t][c] : '0;
-        low_sum[t][c] = {1'b0, pair_first ? '0 : low_r[t][c]} + {1'b0, addend[t][c][LOW_W-1:0]};
+        addend[t][c] = pair_valid ? pair_low_r[t][c][LOW_W-1:0] : '0;
+        addend_high[t][c] = pair_valid ?
+            HIGH_W'($signed(pair_high_r[t][c])) + HIGH_W'(pair_low_r[t][c][LOW_W]) : '0;
+        low_sum[t][c] = {1'b0, pair_first ? '0 : low_r[t][c]} + {1'b0, addend[t][c]};
       end
     end
   end
@@ -431,7 +442,7 @@ module ozk_obs_search_stream
       for (int c = 0; c < 2; c++) begin
         low_r[t][c]   <= low_sum[t][c][LOW_W-1:0];
         carry_r[t][c] <= low_sum[t][c][LOW_W];
-        upper_r[t][c] <= HIGH_W'($signed(addend[t][c]) >>> LOW_W);
+        upper_r[t][c] <= addend_high[t][c];
         high_r[t][c]  <= pair_first ? '0 : high_r[t][c] + upper_r[t][c] + HIGH_W'(carry_r[t][c]);
       end
     end

@@ -41,8 +41,7 @@ module ozk_obs_slip
   localparam int OPERAND_W = SAMPLE_W;
   localparam int MULT_W = 2 * OPERAND_W;
   localparam int TERM_W = MULT_W + 1;
-  localparam int PART_W = TERM_W + 1;
-  localparam int TOTAL_W = PART_W + 2;
+  localparam int SPLIT_HIGH_W = 4;
   localparam int CORR_W = 48;
   localparam int CORR_MAG_W = CORR_W - 1;
   localparam int POS_W = $clog2(CORR_W);
@@ -264,10 +263,24 @@ module ozk_obs_slip
   // products, per-sample terms, sums
   logic signed [USED-1:0][3:0][MULT_W-1:0] product_r;
   logic signed [USED-1:0][1:0][TERM_W-1:0] term_r;
-  logic signed [2:0][1:0][PART_W-1:0] part_r;
-  logic signed [1:0][TOTAL_W-1:0] front_r;
-  logic signed [1:0][PART_W-1:0] back_r;
-  logic signed [1:0][TOTAL_W-1:0] total_r;
+  logic [2:0][1:0][LOW_W:0] part_low_r;
+  logic signed [2:0][1:0][SPLIT_HIGH_W-1:0] part_high_r;
+  logic [1:0][LOW_W:0] front_low_r;
+  logic signed [1:0][SPLIT_HIGH_W-1:0] front_high_r;
+  logic [1:0][LOW_W:0] back_low_r;
+  logic signed [1:0][SPLIT_HIGH_W-1:0] back_high_r;
+  logic [1:0][LOW_W:0] total_low_r;
+  logic signed [1:0][SPLIT_HIGH_W-1:0] total_high_r;
+  logic [1:0][HIGH_W-1:0] total_upper;
+
+  function automatic logic signed [SPLIT_HIGH_W-1:0] high_of(logic [TERM_W-1:0] term);
+    return SPLIT_HIGH_W'($signed(term) >>> LOW_W);
+  endfunction
+
+  function automatic logic signed [SPLIT_HIGH_W-1:0] carries(logic [LOW_W:0] left,
+                                                             logic [LOW_W:0] right);
+    return SPLIT_HIGH_W'(left[LOW_W]) + SPLIT_HIGH_W'(right[LOW_W]);
+  endfunction
 
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < USED; j++) begin
@@ -286,15 +299,32 @@ module ozk_obs_slip
         term_r[j][0] <= TERM_W'($signed(product_r[j][1])) - TERM_W'($signed(product_r[j][0]));
       end
     end
+  end
+
+  // The tree adds 32 low bits per stage and carries the bits above them in a
+  // short high part, so that no add is wider than 32 bits.
+  always_ff @(posedge i_clk) begin
     for (int p = 0; p < 3; p++) begin
       for (int c = 0; c < 2; c++) begin
-        part_r[p][c] <= PART_W'($signed(term_r[2*p][c])) + PART_W'($signed(term_r[2*p+1][c]));
+        part_low_r[p][c] <= {1'b0, term_r[2*p][c][LOW_W-1:0]} + {1'b0, term_r[2*p+1][c][LOW_W-1:0]};
+        part_high_r[p][c] <= high_of(term_r[2*p][c]) + high_of(term_r[2*p+1][c]);
       end
     end
     for (int c = 0; c < 2; c++) begin
-      front_r[c] <= TOTAL_W'($signed(part_r[0][c])) + TOTAL_W'($signed(part_r[1][c]));
-      back_r[c]  <= part_r[2][c];
-      total_r[c] <= front_r[c] + TOTAL_W'($signed(back_r[c]));
+      front_low_r[c] <= {1'b0, part_low_r[0][c][LOW_W-1:0]} + {1'b0, part_low_r[1][c][LOW_W-1:0]};
+      front_high_r[c] <= part_high_r[0][c] + part_high_r[1][c] + carries(
+          part_low_r[0][c], part_low_r[1][c]
+      );
+      back_low_r[c] <= part_low_r[2][c];
+      back_high_r[c] <= part_high_r[2][c];
+      total_low_r[c] <= {1'b0, front_low_r[c][LOW_W-1:0]} + {1'b0, back_low_r[c][LOW_W-1:0]};
+      total_high_r[c] <= front_high_r[c] + back_high_r[c] + carries(front_low_r[c], back_low_r[c]);
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      total_upper[c] = HIGH_W'($signed(total_high_r[c])) + HIGH_W'(total_low_r[c][LOW_W]);
     end
   end
 
@@ -313,7 +343,7 @@ module ozk_obs_slip
     for (int phase = 0; phase < PHASES; phase++) begin
       acc_take[phase] = operand_valid_r[OPERAND_STAGES-1] && operand_phase_r[OPERAND_STAGES-1] == 2'(phase);
       for (int c = 0; c < 2; c++) begin
-        acc_low_sum[phase][c] = {1'b0, acc_low_r[phase][c]} + {1'b0, total_r[c][LOW_W-1:0]};
+        acc_low_sum[phase][c] = {1'b0, acc_low_r[phase][c]} + {1'b0, total_low_r[c][LOW_W-1:0]};
         acc[phase][c] = {
           acc_high_r[phase][c] + acc_upper_r[phase][c] + HIGH_W'(acc_carry_r[phase][c]),
           acc_low_r[phase][c]
@@ -334,7 +364,7 @@ module ozk_obs_slip
           if (acc_take[phase]) begin
             acc_low_r[phase][c]   <= acc_low_sum[phase][c][LOW_W-1:0];
             acc_carry_r[phase][c] <= acc_low_sum[phase][c][LOW_W];
-            acc_upper_r[phase][c] <= HIGH_W'($signed(total_r[c]) >>> LOW_W);
+            acc_upper_r[phase][c] <= total_upper[c];
           end else begin
             acc_carry_r[phase][c] <= 1'b0;
             acc_upper_r[phase][c] <= '0;
