@@ -8,6 +8,7 @@ module ozk_farrow
     input logic i_rst_n,
 
     input  logic        i_load,
+    input  logic        i_fine,
     // the three lowest bits of the fraction are below the resolution of the taps
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [15:0] i_frac,
@@ -19,13 +20,16 @@ module ozk_farrow
 );
 
   localparam int MU_W = 13;
-  localparam int TAP_W = 15;
-  localparam int TAP_DROP = FARROW_COEFF_FRAC - (TAP_W - 2);
+  localparam int TAP_W = 16;
+  localparam int TAP_FRAC = TAP_W - 1;
+  localparam int TAP_DROP = FARROW_COEFF_FRAC - TAP_FRAC;
+  localparam int COARSE_FRAC = 13;
+  localparam int COARSE_LOW = TAP_FRAC - COARSE_FRAC;
   localparam int PRODUCT_W = IN_W + TAP_W;
-  localparam int TRIM = 4;
+  localparam int TRIM = 6;
   localparam int TERM_W = PRODUCT_W - TRIM;
   localparam int SUM_W = TERM_W + 3;
-  localparam int OUT_SHIFT = TAP_W - 2 - TRIM;
+  localparam int OUT_SHIFT = TAP_FRAC - TRIM;
   localparam int TAP_INDEX_W = $clog2(FARROW_TAPS);
   localparam int POWER_W = $clog2(FARROW_ORDER + 1);
   localparam int LANES = 2;
@@ -42,9 +46,21 @@ module ozk_farrow
   logic signed [FARROW_COEFF_W-1:0] horner_sum;
   logic signed [TAP_W-1:0] taps_r[FARROW_TAPS];
   logic signed [TAP_W-1:0] tap_round;
+  logic signed [FARROW_COEFF_W-1:0] round_half_r;
+  logic [TAP_W-1:0] tap_mask_r;
 
+  // Taps are held in Q1.15. A coarse tap is rounded to Q2.13 and keeps its two
+  // lowest bits clear, which the conditioned stream is specified with, and a
+  // fine tap keeps every bit for the probes of the delay refinement.
   assign horner_sum = FARROW_COEFF_W'(horner_r >>> MU_W) + FARROW_COEFF[tap_r][power_r];
-  assign tap_round  = TAP_W'((horner_sum + FARROW_COEFF_W'(1 << (TAP_DROP - 1))) >>> TAP_DROP);
+  assign tap_round  = TAP_W'((horner_sum + round_half_r) >>> TAP_DROP) & tap_mask_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_load) begin
+      round_half_r <= FARROW_COEFF_W'(1 << (i_fine ? TAP_DROP - 1 : TAP_DROP + COARSE_LOW - 1));
+      tap_mask_r   <= i_fine ? '1 : ~TAP_W'((1 << COARSE_LOW) - 1);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -93,8 +109,10 @@ module ozk_farrow
     end
   end
 
-  // Each 17x15 product is split at the sample LSB into a 16x15 product and a
-  // tap selected by that bit, which are added back in the next stage.
+  // Each 17x16 product is split at the sample LSB into a 16x16 product and a
+  // tap selected by that bit, which are added back in the next stage. The
+  // product is trimmed there, with the tap halved so that the add stays
+  // within 32 bits.
   localparam int HIGH_W = IN_W - 1;
   localparam int SPLIT_W = HIGH_W + TAP_W;
 
@@ -117,8 +135,8 @@ module ozk_farrow
     for (int lane = 0; lane < LANES; lane++) begin
       for (int part = 0; part < PARTS; part++) begin
         for (int k = 0; k < FARROW_TAPS; k++) begin
-          term_r[lane][part][k] <= TERM_W'(((PRODUCT_W'(high_product_r[lane][part][k]) <<< 1)
-              + PRODUCT_W'(low_tap_r[lane][part][k])) >>> TRIM);
+          term_r[lane][part][k] <= TERM_W'((high_product_r[lane][part][k]
+              + SPLIT_W'(low_tap_r[lane][part][k] >>> 1)) >>> (TRIM - 1));
         end
       end
     end

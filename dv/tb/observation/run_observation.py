@@ -1102,9 +1102,9 @@ def search_model(sums, ref, first, lags):
     return candidates[peak] + (a - c) / (2 * (a - 2 * b + c))
 
 
-def farrow_taps(fraction):
+def farrow_taps(fraction, fine=False):
     """Taps of the Farrow filter for a Q0.16 fraction, by Horner's rule on 13 fraction bits,
-    rounded to Q2.13 as the filter specifies."""
+    rounded to Q2.13 as the filter specifies, or to Q1.15 for the probes of the refinement."""
     sys.dont_write_bytecode = True
     sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[3] / "scripts"))
     import gen_farrow_table
@@ -1115,15 +1115,15 @@ def farrow_taps(fraction):
         acc = int(row[-1])
         for coeff in reversed(row[:-1]):
             acc = ((acc * mu) >> 13) + int(coeff)
-        taps.append(((acc + 4) >> 3) / 8192)
+        taps.append(((acc + 1) >> 1) / 32768 if fine else ((acc + 4) >> 3) / 8192)
     return np.array(taps)
 
 
 def refine_model(sums, ref, l_reps, first_estimate, length=None):
     """Parabola through the correlation at the first estimate and a quarter sample either side.
 
-    The capture is shifted by the Farrow filter with its quantized taps, and the correlation
-    covers the whole capture unless a shorter length is given."""
+    The capture is shifted by the Farrow filter with its quantized Q1.15 taps, and the
+    correlation covers the whole capture unless a shorter length is given."""
     n = len(ref)
     y = (sums[:, 0] + 1j * sums[:, 1]) / l_reps / ORX_FULL
     yd = ref / REF_FULL
@@ -1133,7 +1133,7 @@ def refine_model(sums, ref, l_reps, first_estimate, length=None):
     for step in (-1, 0, 1):
         position = start + step * 16384
         delay, fraction = position >> 16, position & 0xFFFF
-        taps = farrow_taps(fraction)
+        taps = farrow_taps(fraction, fine=True)
         shifted = sum(taps[k] * y[(m + delay + offset) % n] for k, offset in enumerate(FARROW_OFFSETS))
         power.append(abs(np.sum(shifted * np.conj(yd[m]))) ** 2)
     a, b, c = power
