@@ -18,8 +18,8 @@ Module                     Function
 ``ozk_obs_search_stream``  word reads and the 16-lag correlator of the search
 ``ozk_obs_refine``         fractional refinement and gain read
 ``ozk_obs_gain_est``       inverse gain c and the loop gain extremes
-``ozk_obs_accumulator``    48-bit sum, one 32-bit add per clock
-``ozk_obs_cond``           conditioned read stream
+``ozk_obs_accumulator``    48-bit sum of two terms a clock, no add wider than 32 bits
+``ozk_obs_cond``           conditioned read stream and the two probe lanes of the refinement
 ``ozk_obs_reader``         word reader with a 4-word buffer, used three times
 ``ozk_farrow``             Farrow fractional delay
 ``ozk_obs_gain``           multiplication by the complex gain c
@@ -354,10 +354,14 @@ Fractional refinement
 
 The parabola is biased by up to 0.03 samples for a 200 MHz signal at
 614.4 Msps, so the first estimate ``t0 = peak + delta`` is refined on the
-capture itself. The unit borrows the conditioned read stream for three
-passes over all N samples of the capture, with the OBS samples read at
-``t0 - 1/4``, ``t0`` and ``t0 + 1/4`` through the Farrow filter, L of the
-capture and c = 1. Each pass forms
+capture itself. The unit borrows the conditioned read stream for one pass
+over all N samples of the capture, with L of the capture and c = 1. Three
+Farrow filters read the same OBS words side by side. The filter of the
+stream itself reads at ``t0 + 1/4``, and the two probe lanes of
+``ozk_obs_cond`` read at ``t0 - 1/4`` and ``t0``. A probe lane whose whole
+delay is one below that of the stream takes its window one sample earlier,
+and the OBS read then starts at ``D - 3`` instead of ``D - 2``. For each
+probe the pass forms
 
 ``C = sum y_norm(i) conj(yd(i))`` for ``i`` = 0 to N - 1,
 
@@ -372,32 +376,41 @@ with the quotient from ``ozk_seq_div`` rounded down to 16 fraction bits and
 limited to a quarter sample. A curvature that is not positive leaves ``t0``
 in place. ``t`` is split into D and the fraction.
 
-Without noise the remaining error comes mostly from the Q2.13 rounding of the
-Farrow taps, which changes the filter gain by a slightly different amount at
-each probe. It reaches about 0.0013 samples at some fractions and averages
-out over the fractions, against the required 0.005 samples.
+The three filters of the refinement use fine taps (Q1.15, see Farrow taps
+below) and not the Q2.13 taps of the stream. Each tap set is rounded on its
+own, so the three filters differ in gain by a few parts in 10,000. For a
+100 MHz NR carrier at 614.4 Msps the correlation power changes by only about
+1 % over a quarter sample, and the fit turns a gain difference ``e`` between
+the outer probes into a delay error of about ``12 e`` samples. With Q2.13
+taps this spread the estimate by 0.003 samples rms at N = 2,048 without any
+noise. The fine taps cut that by about 2.5 times. Dividing each power by the
+energy of its filtered capture removes the effect without noise, but the
+ORx noise power through the filter depends on the fraction, so that rule
+was not taken.
 
 ORx noise adds a random error whose spread falls with the square root of the
-number of samples correlated. The passes therefore read the whole capture and
+number of samples correlated. The pass therefore reads the whole capture and
 not only the 1,024 samples of the search, which would spread the estimate
 about 2.8 times wider at N = 8,192.
 
 =============================  =================  ===========================  ================
 Top-level test                 Capture            Delay error                  Limit
 =============================  =================  ===========================  ================
-``identify_align_sweep``       N = 2,048          -0.0061 worst of 20          0.005 (failing)
-                                                  fractions, 2 over the limit
-``identify_clocks``            N = 8,192, L = 16  -0.0041                      0.005
+``identify_align_sweep``       N = 2,048          +0.0028 worst of 20          0.005
+                                                  fractions, 0.0012 rms
+``identify_clocks``            N = 8,192, L = 16  +0.0002                      0.005
 =============================  =================  ===========================  ================
 
-The sweep at N = 2,048 (L = 1, ORx at 40 dB SNR) still spreads by about
-0.0027 samples rms over the 20 fractions. That is more than the ORx noise
-and the Farrow tap rounding account for, and the cause has not been found.
+With Q2.13 taps in the probe pass the sweep at N = 2,048 (L = 1, ORx at
+40 dB SNR) reached -0.0061 samples. A model of the refinement on the same NR
+signal without any ORx noise spread as widely (0.0032 samples rms, 0.0062
+worst), and with unrounded taps its error stayed below 0.0001 samples, which
+traced the spread to the tap rounding.
 
 Gain and loop gain extremes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A fourth pass reads all N samples at D and the refined fraction, again with
+A second pass reads all N samples at D and the refined fraction, again with
 c = 1, and forms
 
 ``S = sum y_norm conj(yd)`` and ``E = sum |yd|^2``,
@@ -417,6 +430,13 @@ are normalized by ``|g|`` (multiplied by ``|c| = E / |S|``), which gives
 
 in unsigned Q4.12 (``loop_gain_t``), saturated to 65535. They are the values
 that ``ozk_ilc_step`` takes for the automatic step.
+
+The smallest and largest ratio usually come from samples just above the
+threshold. There ``y_norm`` (cut to 16 bits) and ``yd`` span only a few
+hundred LSB, so rounding moves a ratio by up to about 0.2 %, and the extremes
+pick the sample where it moved most. In ``identify_auto_step`` this puts
+2/(Jmin + Jmax) 0.0008 to 0.0020 away from the same figure of a
+floating-point model of the capture.
 
 Results
 ~~~~~~~
@@ -442,14 +462,18 @@ because the search and the passes read the committed OBS bank on the
 conditioning slots, and the slip check of a capture would borrow the REF one.
 
 With N = 8,192 and a window of 256 lags the search, the refinement and the
-gain estimate take 25,655 clocks from the ``i_align_start`` clock to the
-result, of which the search takes 8,780 (``make test-observation_unit``).
-Each of the four passes takes N/2 clocks plus its start latency. The time does
-not depend on the data, apart from a few clocks of slot phase and of
-normalization in the refinement. A whole identification with N = 8,192,
-K = 8 and L = 16 and the alignment estimated takes 740,112 clocks from the
-command to the interrupt (``make test-identify_clocks``), against the
-specification's 800,000.
+gain estimate take 17,345 clocks from the ``i_align_start`` clock to the
+result, of which the search takes 8,780 (``make test-observation_budget``).
+The probe pass and the gain pass each take N/2 clocks plus their start
+latency. The time does not depend on the data, apart from a few clocks of
+slot phase and of normalization in the refinement. The architecture's
+identification budget gives 15,000 clocks to this step, which is not met.
+The search is bound by its 32 complex products a clock, and each pass by the
+one REF word that slot 2 gives every four clocks, so the step cannot go
+below about 17,000 clocks without a second REF read slot or a wider search.
+A whole identification with N = 8,192, K = 8 and L = 16 and the alignment
+estimated takes 731,834 clocks from the command to the interrupt
+(``make test-identify_clocks``), against the specification's 800,000.
 
 Conditioned read stream
 -----------------------
@@ -458,7 +482,7 @@ Conditioned read stream
 mode and the alignment (D, fraction, c) are latched on the start clock. The
 stream reads REF (slot 2), the named PLAY buffer (slot 1) and the committed
 OBS bank (slot 2) through three word readers. Output starts once the filter
-taps are computed and every reader holds two words. The first pair appears 54
+taps are computed and every reader holds two words. The first pair appears 56
 clocks after the ``i_cond_start`` clock, and the stream then gives one pair
 per clock without a pause. The fields of ``cond_stream_t`` are listed below.
 
@@ -501,9 +525,13 @@ the window is complete for every sample. In a live pass samples 0 and 1 and
 the last three samples do not have a full window, and their ``use_sample``
 bit is low.
 
-Each multiplier in the stream is at most 17 x 15 or 18 x 14 bits. From the
-OBS word to ``obs_pair`` the path has 10 register stages, and REF and PLAY
-are delayed to match.
+The Farrow filter splits each 17-bit sample at its LSB. The upper 16 bits
+are multiplied by the 16-bit tap, and the tap selected by the LSB is added
+back in the next stage. The gain multipliers are 18 x 14 bits. From the OBS
+word to ``obs_pair`` the path has 11 register stages, and REF and PLAY are
+delayed to match. The observation runs 7 pairs ahead of REF and PLAY, one
+more than the window of the stream needs, so that a probe lane can reach one
+sample further back.
 
 Farrow taps
 ~~~~~~~~~~~
@@ -541,6 +569,12 @@ shift and ``m = f >> 3`` holds the top 13 bits of the fraction.
 
 For example, ``f`` = 19661 (0.3) gives the weights 118, -847, 6626, 2845,
 -652 and 102 over 8192, which sum to exactly 1.0.
+
+The probe pass of the refinement uses fine taps ``w_k = (a + 1) >> 1``,
+signed Q1.15, from the same ``a``. Every ``a`` stays within +-65,458, so both
+kinds fit in 16 bits, and the filter holds a Q2.13 tap as a Q1.15 tap with
+its two lowest bits clear. The conditioned stream is therefore the same with
+either register format.
 
 Alignment accuracy
 ~~~~~~~~~~~~~~~~~~
@@ -688,8 +722,8 @@ slip threshold      the stepped capture of slip, REF, with                     1
                     CAP_SLIP_COHERENCE once just over and once just under the  17,177: 4 slips, ERR_CAP_REJECTS
                     lag-0 coherence of the stepped repetitions (17,351 to
                     17,688), in the same power of two as the lag-0 power
-search budget       N = 8,192, L = 1, window 40 to 295, delay 217.3,           25,655 clocks (plan 25,752),
-                    timed from i_align_start to the result                     estimate 217.3009
+search budget       N = 8,192, L = 1, window 40 to 295, delay 217.3,           17,345 clocks (limit 15,000,
+                    timed from i_align_start to the result                     failing), estimate 217.2998
 half sample         N = 1,024, L = 8, delay 12.48 and 12.50, aligned on a      stored pattern, steady: all
                     first capture, then a second capture with that             kept, step: 4 slips,
                     alignment, steady or with a one-sample step before         ERR_CAP_REJECTS
@@ -700,7 +734,7 @@ RAM wrapper         1,024 x 288 and 600 x 64 on macro models, 40,000 clocks    7
 The alignment cases run with ``make test-observation_align`` on the same
 testbench. The first estimate is compared with the parabola of the model, and
 the refined estimate with a model that shifts the capture through the Farrow
-filter with its quantized taps. The refined estimate is also scored against
+filter with its quantized fine taps. The refined estimate is also scored against
 the true delay of the stimulus. The gain cases pass the stimulus through
 ``g0 x (1 - 0.12 |x|^2)`` with ``g0 = 0.55 exp(-2.2j)``, and the expected c,
 Jmin and Jmax are computed in NumPy from the captured sums shifted by the
@@ -709,14 +743,14 @@ true delay.
 ==================  ======================================================  ================================
 Case                Stimulus                                                Result
 ==================  ======================================================  ================================
-search edges        window 20 to 43, delay 20, 43, 19 and 44                20.0002, 43.0003, two failures
-fraction sweep      delay 31 + 0.05 k for k = 0 to 19, N = 1,024, L = 1     worst error 0.0013 (limit 0.005),
-                                                                            model within 0.0002
-gain                N = 4,096, L = 4, delay 23.37, threshold 0.05           c within 0.006 % (limit 0.2 %),
-                                                                            Jmin 0.04 %, Jmax 0.41 %
+search edges        window 20 to 43, delay 20, 43, 19 and 44                20.0002, 43.0000, two failures
+fraction sweep      delay 31 + 0.05 k for k = 0 to 19, N = 1,024, L = 1     worst error 0.0009 (limit 0.005),
+                                                                            model within 0.0001
+gain                N = 4,096, L = 4, delay 23.37, threshold 0.05           c within 0.015 % (limit 0.2 %),
+                                                                            Jmin 0.07 %, Jmax 0.74 %
                                                                             (limit 1 %)
 gain, no extremes   the same with the threshold above every ``|yd|``        c as above, no extremes pulse
-noise sweep         delay 31 + 0.05 k for k = 0 to 19, N = 8,192, L = 1,    worst error 0.0047 (limit 0.005),
+noise sweep         delay 31 + 0.05 k for k = 0 to 19, N = 8,192, L = 1,    worst error 0.0045 (limit 0.005),
                     ORx noise of 150 LSB rms                                model within 0.0001, 0.0103
                                                                             when refined over 1,024 samples
 ==================  ======================================================  ================================
