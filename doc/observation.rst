@@ -381,12 +381,9 @@ below) and not the Q2.13 taps of the stream. Each tap set is rounded on its
 own, so the three filters differ in gain by a few parts in 10,000. For a
 100 MHz NR carrier at 614.4 Msps the correlation power changes by only about
 1 % over a quarter sample, and the fit turns a gain difference ``e`` between
-the outer probes into a delay error of about ``12 e`` samples. With Q2.13
-taps this spread the estimate by 0.003 samples rms at N = 2,048 without any
-noise. The fine taps cut that by about 2.5 times. Dividing each power by the
-energy of its filtered capture removes the effect without noise, but the
-ORx noise power through the filter depends on the fraction, so that rule
-was not taken.
+the outer probes into a delay error of about ``12 e`` samples. The powers
+are not divided by the energy of each filtered capture, because the ORx noise
+power through the filter depends on the fraction and would bias the fit.
 
 ORx noise adds a random error whose spread falls with the square root of the
 number of samples correlated. The pass therefore reads the whole capture and
@@ -401,11 +398,11 @@ Top-level test                 Capture            Delay error                  L
 ``identify_clocks``            N = 8,192, L = 16  +0.0002                      0.005
 =============================  =================  ===========================  ================
 
-With Q2.13 taps in the probe pass the sweep at N = 2,048 (L = 1, ORx at
-40 dB SNR) reached -0.0061 samples. A model of the refinement on the same NR
-signal without any ORx noise spread as widely (0.0032 samples rms, 0.0062
-worst), and with unrounded taps its error stayed below 0.0001 samples, which
-traced the spread to the tap rounding.
+The sweep runs at L = 1 with the ORx at 40 dB SNR. With Q2.13 taps in the
+probe pass it reached -0.0061 samples, and a model of the refinement on the
+same NR signal spread as widely without any ORx noise (0.0032 samples rms).
+With unrounded taps the model stays within 0.0001 samples, and with the fine
+taps within 0.0024.
 
 Gain and loop gain extremes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -734,8 +731,8 @@ RAM wrapper         1,024 x 288 and 600 x 64 on macro models, 40,000 clocks    7
 The alignment cases run with ``make test-observation_align`` on the same
 testbench. The first estimate is compared with the parabola of the model, and
 the refined estimate with a model that shifts the capture through the Farrow
-filter with its quantized fine taps. The refined estimate is also scored against
-the true delay of the stimulus. The gain cases pass the stimulus through
+filter with its quantized fine taps. The refined estimate is also scored
+against the true delay of the stimulus. The gain cases pass the stimulus through
 ``g0 x (1 - 0.12 |x|^2)`` with ``g0 = 0.55 exp(-2.2j)``, and the expected c,
 Jmin and Jmax are computed in NumPy from the captured sums shifted by the
 true delay.
