@@ -428,8 +428,8 @@ not been timed yet.
      - RTL timed
    * - ``observation``
      - ``ozk_observation``
-     - 596,078
-     - +1,035.4 ps
+     - 736,680
+     - +1,028.8 ps
      - the reject count of ``u_capture`` to ``o_cap_reason`` through a
        compare
      - present
