@@ -238,8 +238,15 @@ Slip check
 
 Every repetition of an averaged capture is correlated at three lags with a
 window signal ``w``. When ``i_align.known`` is high on the start clock, ``w``
-is REF and the lags are the delays D - 1, D and D + 1, so a slip within a
-capture and a slip since the alignment are both seen. Otherwise, as in the
+is REF and the lags are the delays Dw - 1, Dw and Dw + 1, so a slip within a
+capture and a slip since the alignment are both seen. Dw is the lag of the
+chain's last delay search when that search stored a pattern and its lag is D
+or D + 1 of the alignment in force. Otherwise Dw is the whole sample nearest
+the alignment, D when the fraction is below one half and D + 1 from one half
+on, and the flat pattern is used. Centring on D alone would put the
+correlation peak of an estimate just under a whole delay (D = 65 with a
+fraction of 0.9996 for a plant at 66) on lag +1 and reject every repetition
+as late. Otherwise, as in the
 first capture of an identification, ``w`` is the committed OBS sum with its
 four lowest bits dropped, and the first accepted repetition is not checked.
 The sequencer must therefore present ``known`` low until the alignment of the
@@ -247,7 +254,7 @@ identification is found.
 
 The sums are taken word by word. In word ``k`` of a repetition, with ``y(j)``
 the ORx sample at position ``j`` and ``w(j)`` the window sample at the same
-index (REF at index minus D), the unit accumulates
+index (REF at index minus Dw), the unit accumulates
 
 ``C(l) = sum y(j) conj(w(j - l))`` for ``l`` = -1, 0, 1 and ``j`` = 1 to 6,
 
@@ -578,9 +585,9 @@ A gain pass with ``S = 0`` also fails, with ``ERR_OUT_OF_WINDOW``, because the
 capture holds no correlated signal. In both cases ``known`` is low and the
 gain is that of ``i_align``.
 
-The slip pattern of the chain is stored with the result. If the refinement
-has moved D to the next or previous sample, the pattern of the search no
-longer lines up with D, and the chain keeps the flat pattern instead.
+The slip pattern of the chain is stored with the result, together with the
+lag of the search peak that it was measured at. The slip check uses it while
+that lag is D or D + 1 of the chain's alignment (see the slip check above).
 
 While the alignment runs, ``o_cond`` shows no valid pair and ``o_cond_busy``
 stays low. Neither ``i_cond_start`` nor ``i_cap_start`` may be raised then,

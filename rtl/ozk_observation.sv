@@ -172,6 +172,8 @@ module ozk_observation
       .o_blanked  (blank_reject)
   );
 
+  logic [ALIGN_DELAY_W-1:0] slip_delay;
+
   // slip check against REF once D is known, against the committed sum before
   ozk_obs_slip u_slip (
       .i_clk        (i_clk),
@@ -180,7 +182,7 @@ module ozk_observation
       .i_abort      (i_cap_abort),
       .i_mode       (i_cap_mode),
       .i_known      (i_align.known),
-      .i_delay      (i_align.delay),
+      .i_delay      (slip_delay),
       .i_log2_n     (i_cap_log2_n),
       .i_pattern    (slip_pattern),
       .i_coherence  (i_cap_cfg.slip_coherence),
@@ -349,6 +351,7 @@ module ozk_observation
   // sized for every chain number, so a chain index never needs truncating
   logic [MAX_CHAINS-1:0] pattern_valid_r;
   logic [MAX_CHAINS-1:0][SLIP_LAGS-1:0][SLIP_PATTERN_W-1:0] pattern_r;
+  logic [MAX_CHAINS-1:0][ALIGN_DELAY_W-1:0] pattern_delay_r;
 
   logic found_pattern_valid_r;
   logic [ALIGN_DELAY_W-1:0] found_delay_r;
@@ -362,25 +365,37 @@ module ozk_observation
     end
   end
 
-  // A refinement that moves D across a sample boundary leaves the pattern one
-  // lag off, so the chain falls back to the flat pattern.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pattern_valid_r <= '0;
     end else if (refine_done || search_fail || refine_fail) begin
-      pattern_valid_r[align_chain_r] <= refine_done && found_pattern_valid_r
-          && found_delay_r == refine_delay;
+      pattern_valid_r[align_chain_r] <= refine_done && found_pattern_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (refine_done) begin
       pattern_r[align_chain_r] <= found_pattern_r;
+      pattern_delay_r[align_chain_r] <= found_delay_r;
     end
   end
 
+  // The check centres on the search lag while that lag is a neighbour of the
+  // alignment in force, because an estimate just under a whole delay (65 and
+  // 0.9996 for a plant at 66) would otherwise show its peak on lag +1. Any
+  // other alignment, such as one written over APB, is checked around its
+  // nearest whole sample with the flat pattern.
+  logic pattern_near;
+  logic use_pattern;
+
+  assign pattern_near = pattern_delay_r[i_cap_chain] == i_align.delay
+      || pattern_delay_r[i_cap_chain] == i_align.delay + 1'b1;
+  assign use_pattern = pattern_valid_r[i_cap_chain] && pattern_near;
+  assign slip_delay = use_pattern ? pattern_delay_r[i_cap_chain]
+      : i_align.delay + ALIGN_DELAY_W'(i_align.frac[ALIGN_FRAC_W-1]);
+
   // equal lags reduce the slip rule to a moved lag maximum
-  assign slip_pattern = pattern_valid_r[i_cap_chain] ? pattern_r[i_cap_chain]
+  assign slip_pattern = use_pattern ? pattern_r[i_cap_chain]
       : {SLIP_LAGS{SLIP_PATTERN_W'(1 << (SLIP_PATTERN_W - 1))}};
 
   // The search reads REF and OBS on the conditioning slots, which are idle

@@ -947,14 +947,10 @@ def half_sample_case(sim, workdir, rng, frac, stepped):
     y = (sums[:SEARCH_SAMPLES, 0] >> 4) + 1j * (sums[:SEARCH_SAMPLES, 1] >> 4)
     m = np.arange(SEARCH_SAMPLES)
     searched = int(np.floor(first_estimate))
-    pattern = tuple(abs(np.sum(y * np.conj(ref[(m - d) % n]))) ** 2 for d in (searched - 1, searched, searched + 1))
-    if int(np.floor(refined)) != searched:
-        pattern = (1.0, 1.0, 1.0)
+    searched_pattern = tuple(abs(np.sum(y * np.conj(ref[(m - d) % n]))) ** 2
+                             for d in (searched - 1, searched, searched + 1))
 
     again, _, _, again_clocks = stepped_stimulus(rng, n, delay, frac, gain, signal=signal, step=stepped)
-    rule = slip_rule(ref, int(np.floor(refined)), HALF_SAMPLE_COHERENCE, pattern)
-    reps, _, counts, expected = model_averaged(again, 10, n, l_reps, settle, limit, 0, None, rule)
-    check(expected is not None, "model of the second capture has no outcome")
 
     both = Stimulus(clocks + again_clocks)
     for name in ("play_valid", "play_new", "play_index", "orx_valid", "orx_over", "orx", "tap_valid",
@@ -973,6 +969,17 @@ def half_sample_case(sim, workdir, rng, frac, stepped):
     aligned = events["align"][0][6] + events["align"][0][7] / 65536
     check(int(np.floor(aligned)) == int(np.floor(refined)) and abs(aligned - delay - frac) <= 0.005,
           f"alignment {aligned:.4f} for {delay + frac}, refinement model {refined:.4f}")
+
+    # the second capture is checked around the search lag with its pattern while that lag
+    # neighbours the alignment found, else around the nearest whole sample with a flat one
+    delay_found, frac_found = events["align"][0][6], events["align"][0][7]
+    if searched in (delay_found, delay_found + 1):
+        centre, pattern = searched, searched_pattern
+    else:
+        centre, pattern = delay_found + (frac_found >> 15), (1.0, 1.0, 1.0)
+    rule = slip_rule(ref, centre, HALF_SAMPLE_COHERENCE, pattern)
+    reps, _, counts, expected = model_averaged(again, 10, n, l_reps, settle, limit, 0, None, rule)
+    check(expected is not None, "model of the second capture has no outcome")
     base = events["again"]
     if expected[0] == "done":
         check(len(events["done"]) == 2 and not events["fail"] and events["done"][1][0] - base == expected[1],
@@ -1031,6 +1038,38 @@ def test_slip_clean(sim, workdir, rng):
     compare_obs(read_dump(workdir, n // 8), events["end"][1], sums, n, "slip_clean")
     check_grants(workdir)
     return f"steady delay {delay + frac} with D known: {l_reps} of {l_reps} repetitions kept, {n} sums exact"
+
+
+def test_slip_whole(sim, workdir, rng):
+    """A plant at a whole delay with the estimate just under it must keep every repetition."""
+    log2_n, log2_l = 11, 3
+    n, l_reps = 1 << log2_n, 1 << log2_l
+    delay, frac_word, settle = 8, 65520, 12
+    clocks = l_reps * (n // 2 + GAP_CLOCKS) + 300
+    signal = band_limited(n, rng)
+    entries, ref = ref_preload(signal)
+    stim = Stimulus(clocks)
+    playback_stimulus(stim, n, start=3, index0=40)
+    orx_from_playback(stim, ref / REF_FULL, 0.9 * np.exp(-2.0j), delay + 1, rng, noise_lsb=2.0)
+    cap_at = 5
+
+    # the check centres on the nearest whole sample, D + 1 here
+    rule = slip_rule(ref, delay + 1)
+    reps, sums, counts, result = model_averaged(stim, cap_at, n, l_reps, settle, 0, 0, None, rule)
+    check(result is not None and result[0] == "done", f"model {result} {counts}")
+    stim.write(workdir / "stim.hex")
+    write_preload(workdir / "preload.hex", entries)
+    run_sim(sim, workdir, "slip_whole", {
+        "log2_n": log2_n, "log2_l": log2_l, "mode": 1, "clocks": clocks, "cap_at": cap_at,
+        "settle": settle, "watchdog": 100000, "limit": 0, "blank": 0, "delay": delay,
+        "frac": frac_word, "known": 1, "preload": len(entries), "dump": n // 8})
+    events = read_events(workdir)
+    check(len(events["done"]) == 1 and events["done"][0][0] - events["base"] == result[1],
+          f"done {events['done']} fail {events['fail']}")
+    compare_obs(read_dump(workdir, n // 8), events["end"][1], sums, n, "slip_whole")
+    check_grants(workdir)
+    return (f"plant at {delay + 1} with D = {delay} and a fraction of {frac_word / 65536:.5f}: "
+            f"{l_reps} of {l_reps} repetitions kept")
 
 
 SEARCH_BUDGET = 15000
@@ -1403,6 +1442,7 @@ TESTS = {
     "slip_sum": test_slip_sum,
     "slip_ref": test_slip_ref,
     "slip_clean": test_slip_clean,
+    "slip_whole": test_slip_whole,
     "noise_gain": test_noise_gain,
     "search_budget": test_search_budget,
     "slip_threshold": test_slip_threshold,
