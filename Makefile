@@ -26,7 +26,7 @@ TESTS :=
 TEST_FIRST :=
 include $(sort $(wildcard dv/mk/*.mk))
 
-.PHONY: all lint test elab synth synth-units pnr flow-setup mutants model clean \
+.PHONY: all lint test elab synth synth-model synth-units synth-macro pnr flow-setup mutants model clean \
   $(SHIPPED:%=lint-%) $(SHIPPED:%=elab-%)
 
 all: lint test elab
@@ -88,7 +88,11 @@ SYNTH_MIN_FREE_GB ?= 8
 FLOW_WORK ?= /tmp/ozk_flow
 SYNTH_CONFIG := syn/$(SYNTH_DESIGN)/config.mk
 FLOW_DIR := $(abspath $(FLOW_WORK))/$(SYNTH_DESIGN)
-FLOW_MAKE := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL OZK_ROOT=$(CURDIR) \
+# SYNTH_MEMORY_GB caps the address space of every flow process, so that an
+# overrun stops this run and not the other builds on the machine.
+SYNTH_MEMORY_GB ?=
+FLOW_LIMIT := $(if $(SYNTH_MEMORY_GB),prlimit --as=$(shell echo $$(( $(SYNTH_MEMORY_GB) << 30 ))))
+FLOW_MAKE := $(FLOW_LIMIT) env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL OZK_ROOT=$(CURDIR) \
   $(MAKE) -C $(FLOW_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(SYNTH_CONFIG)) \
   WORK_HOME=$(FLOW_DIR) NUM_CORES=$(JOBS)
 
@@ -108,22 +112,47 @@ STA ?= sta
 SYNTH_STA_ONLY := $(shell grep -qs '^export SYNTH_BLACKBOXES' $(SYNTH_CONFIG) && echo 1)
 flow_var = $$($(FLOW_MAKE) -s --no-print-directory print-$(1) | sed -n 's/^$(1): //p')
 
+# Every synthesized design leaves a timing model of itself in MODEL_DIR. A
+# design whose config lists MODEL_UNITS reads their models for its black boxes.
+MODEL_DIR := $(abspath $(FLOW_WORK))/models
+MODEL_UNITS := $(shell sed -n 's/^MODEL_UNITS *= *//p' $(SYNTH_CONFIG) 2>/dev/null)
+run_sta = env RESULTS_DIR=$$results REPORTS_DIR=$$reports DESIGN_NAME=$$design \
+  SYNTH_BLACKBOXES="$$boxes" WC_LIB_FILES="$$wc_libs" BC_LIB_FILES="$$bc_libs" \
+  OZK_MODELS="$(MODEL_UNITS)" OZK_MODEL_DIR=$(MODEL_DIR) OZK_MODEL_NAME=$(SYNTH_DESIGN) \
+  $(FLOW_LIMIT) $(STA) -exit -no_init syn/$(1)
+flow_vars = results=$(call flow_var,RESULTS_DIR) && reports=$(call flow_var,REPORTS_DIR) \
+  && design=$(call flow_var,DESIGN_NAME) && boxes="$(call flow_var,SYNTH_BLACKBOXES)" \
+  && wc_libs="$(call flow_var,WC_LIB_FILES)" && bc_libs="$(call flow_var,BC_LIB_FILES)" \
+  && test -n "$$results"
+flow_report = $(PYTHON) scripts/flow_report.py --stage synth --models $(MODEL_DIR) \
+  --name $(SYNTH_DESIGN) --units "$(MODEL_UNITS)" $(FLOW_DIR)
+ifeq ($(SYNTH_STA_ONLY),1)
+synth_steps = $(FLOW_MAKE) $$results/1_2_yosys.v && $(call run_sta,sta.tcl)
+else
+synth_steps = $(FLOW_MAKE) synth-report
+endif
+
 # the reset is left untimed before placement, see syn/constraint.sdc
 synth: flow-setup
-ifeq ($(SYNTH_STA_ONLY),1)
+	@for unit in $(MODEL_UNITS); do \
+	  test -f $(MODEL_DIR)/$${unit}_WC.lib || { \
+	    echo "synth $(SYNTH_DESIGN): no timing model of $$unit in $(MODEL_DIR)"; exit 1; }; \
+	done
 	@set -o pipefail; export OZK_RESET_UNTIMED=1; \
-	{ results=$(call flow_var,RESULTS_DIR) && test -n "$$results" \
-	  && $(FLOW_MAKE) clean_synth && $(FLOW_MAKE) $$results/1_2_yosys.v \
-	  && env RESULTS_DIR=$$results REPORTS_DIR=$(call flow_var,REPORTS_DIR) \
-	    DESIGN_NAME=$(call flow_var,DESIGN_NAME) SYNTH_BLACKBOXES="$(call flow_var,SYNTH_BLACKBOXES)" \
-	    WC_LIB_FILES="$(call flow_var,WC_LIB_FILES)" BC_LIB_FILES="$(call flow_var,BC_LIB_FILES)" \
-	    $(STA) -exit -no_init syn/sta.tcl; } > $(FLOW_DIR)/synth.log 2>&1 \
+	{ $(flow_vars) && $(FLOW_MAKE) clean_synth && $(synth_steps) \
+	  && mkdir -p $(MODEL_DIR) && $(call run_sta,model.tcl); } > $(FLOW_DIR)/synth.log 2>&1 \
 	  || { echo "synth $(SYNTH_DESIGN): flow failed, log $(FLOW_DIR)/synth.log"; exit 1; }
-else
-	@OZK_RESET_UNTIMED=1 $(FLOW_MAKE) clean_synth synth-report > $(FLOW_DIR)/synth.log 2>&1 \
-	  || { echo "synth $(SYNTH_DESIGN): flow failed, log $(FLOW_DIR)/synth.log"; exit 1; }
-endif
-	@$(PYTHON) scripts/flow_report.py --stage synth $(FLOW_DIR)
+	@$(flow_report)
+
+# Models a design already synthesized in FLOW_DIR, for instance once the
+# models it reads exist. A design timed by OpenSTA is timed again first.
+synth-model: flow-setup
+	@set -o pipefail; export OZK_RESET_UNTIMED=1; \
+	{ $(flow_vars) && test -f $$results/1_2_yosys.v && mkdir -p $(MODEL_DIR) \
+	  $(if $(SYNTH_STA_ONLY),&& $(call run_sta,sta.tcl)) \
+	  && $(call run_sta,model.tcl); } > $(FLOW_DIR)/model.log 2>&1 \
+	  || { echo "synth-model $(SYNTH_DESIGN): failed, log $(FLOW_DIR)/model.log"; exit 1; }
+	@$(flow_report)
 
 synth-units:
 	@set -o pipefail; status=0; \
@@ -132,6 +161,18 @@ synth-units:
 	  line=$$(printf '%s\n' "$$out" | grep -E '^(synth|flow)' | tail -n 1); \
 	  printf '%-16s %s\n' "$$unit" "$${line:-no result line}"; \
 	done; \
+	exit $$status
+
+# The full build is timed hierarchically. Each unit under the top is
+# synthesized alone, and the top is timed against their models. The tile
+# comes first because the correlator reads its model.
+MACRO_UNITS ?= corr_tile correlator actuator observation ilc solver lut_gen bank_mgr seq regs
+synth-macro:
+	@status=0; \
+	for unit in $(MACRO_UNITS); do \
+	  $(MAKE) --no-print-directory synth SYNTH_DESIGN=$$unit || status=1; \
+	done; \
+	$(MAKE) --no-print-directory synth SYNTH_DESIGN=macro || status=1; \
 	exit $$status
 
 pnr: flow-setup

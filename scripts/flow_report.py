@@ -2,6 +2,7 @@
 """Reads the stock flow's reports for one design and checks cell count and slack."""
 import argparse
 import glob
+import json
 import os
 import re
 import sys
@@ -49,6 +50,45 @@ def cell_count(path):
     return int(counts[0])
 
 
+def cell_types(path):
+    text = open(path).read()
+    if "=== design hierarchy ===" in text:
+        text = text.split("=== design hierarchy ===", 1)[1]
+    types = {}
+    for count, name in re.findall(r"^\s+(\d+)\s+\S+\s+(\S+)$", text, flags=re.M):
+        if name not in ("cells", "wires", "ports") and not name.endswith("bits"):
+            types.setdefault(name, int(count))
+    return types
+
+
+def unit_summary(stat, name, models, units):
+    cells = cell_count(stat)
+    types = cell_types(stat)
+    flops = sum(count for cell, count in types.items() if cell.startswith("DFF"))
+    macros = {cell: count for cell, count in types.items() if cell.startswith("fakeram")}
+    parts = {}
+    for unit in units:
+        path = os.path.join(models, f"{unit}.json")
+        if not os.path.isfile(path):
+            fail(f"no summary of unit {unit} in {models}")
+        child = json.load(open(path))
+        count = types.get(child["top"])
+        if not count:
+            fail(f"no instance of {child['top']} in {stat}")
+        cells += count * (child["cells"] - 1)
+        flops += count * child["flops"]
+        for cell, number in child["macros"].items():
+            macros[cell] = macros.get(cell, 0) + count * number
+        parts[unit] = {"top": child["top"], "instances": count, "cells": child["cells"],
+                       "flops": child["flops"]}
+    top = re.search(r"^=== (\S+) ===", open(stat).read(), flags=re.M)
+    summary = {"top": top.group(1) if top else name, "cells": cells, "flops": flops,
+               "macros": macros, "units": parts}
+    with open(os.path.join(models, f"{name}.json"), "w") as file:
+        json.dump(summary, file, indent=1)
+    return summary
+
+
 def path_slack(table, path, title, corner):
     body = section(table, path, title)
     found = re.search(r"^Corner: (\S+)", body, flags=re.M)
@@ -69,11 +109,24 @@ def path_ends(table, path, title):
 parser = argparse.ArgumentParser()
 parser.add_argument("--stage", choices=["synth", "finish"], required=True)
 parser.add_argument("--slow-corner", default="WC")
+parser.add_argument("--models", help="folder of the unit timing models and summaries")
+parser.add_argument("--name", help="design name of the summary written to --models")
+parser.add_argument("--units", default="", help="units whose models stand for black boxes")
 parser.add_argument("work")
 args = parser.parse_args()
 
 stat = only_file(args.work, "reports/*/*/*/synth_stat.txt")
 cells = cell_count(stat)
+if args.models:
+    summary = unit_summary(stat, args.name, args.models, args.units.split())
+    for unit, part in summary["units"].items():
+        print(f"  {unit:<12} {part['instances']} x {part['cells']} cells, "
+              f"{part['flops']} flip-flops")
+    if summary["units"]:
+        macros = ", ".join(f"{count} {cell}" for cell, count in sorted(summary["macros"].items()))
+        print(f"  with units {summary['cells']} cells, {summary['flops']} flip-flops, "
+              f"RAM macros {macros or 'none'}")
+        cells = summary["cells"]
 
 if args.stage == "synth":
     report = only_file(args.work, "reports/*/*/*/1_Post_synthesis.rpt")

@@ -1,27 +1,4 @@
-define_corners WC BC
-foreach corner {WC BC} {
-  foreach lib $::env(${corner}_LIB_FILES) {
-    read_liberty -corner $corner $lib
-  }
-}
-
-# The netlist keeps the parameters of a black-box instance, which the Verilog
-# reader of OpenSTA rejects, so they are dropped from a copy.
-set netlist $::env(RESULTS_DIR)/1_2_yosys.v
-set file [open $netlist r]
-set text [read $file]
-close $file
-foreach module $::env(SYNTH_BLACKBOXES) {
-  set pattern [string map [list MODULE $module] {(\n\s*MODULE) #\((?:\n\s*\.\w+\([^()\n]*\),?)+\n\s*\)}]
-  regsub -all $pattern $text {\1} text
-}
-set netlist $::env(RESULTS_DIR)/1_2_yosys_sta.v
-set file [open $netlist w]
-puts -nonewline $file $text
-close $file
-read_verilog $netlist
-link_design $::env(DESIGN_NAME)
-read_sdc $::env(RESULTS_DIR)/1_2_yosys.sdc
+source [file join [file dirname [info script]] sta_load.tcl]
 
 # same sections as the stock post-synthesis report
 set report $::env(REPORTS_DIR)/1_Post_synthesis.rpt
@@ -46,3 +23,20 @@ report_checks -path_delay min -fields {slew cap input net fanout} -format full_c
   >> $report
 section check_setup
 check_setup -verbose -unconstrained_endpoints >> $report
+
+# worst path into and out of each unit that stands as a model
+if {[llength $::env(OZK_MODELS)] > 0} {
+  section "unit boundaries"
+  foreach cell [get_cells *] {
+    if {[lsearch -exact $::env(SYNTH_BLACKBOXES) [get_property $cell ref_name]] < 0} {
+      continue
+    }
+    set file [open $report a]
+    puts $file "\n[get_full_name $cell] ([get_property $cell ref_name])"
+    close $file
+    set inputs [get_pins -of_objects $cell -filter "direction == input"]
+    set outputs [get_pins -of_objects $cell -filter "direction == output"]
+    report_checks -path_delay max -to $inputs -format summary >> $report
+    report_checks -path_delay max -through $outputs -format summary >> $report
+  }
+}

@@ -13,6 +13,7 @@ UNIT_SOURCES = \
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
 
-# The tile holds 64 lanes and is timed on its own (corr_tile_shell, corr_lane),
-# so here it is a black box and only the shell around it is mapped.
+# The tile of 64 lanes is synthesized on its own (corr_tile), so here it is a
+# black box timed by the model that run leaves.
 export SYNTH_BLACKBOXES = ozk_corr_tile
+MODEL_UNITS = corr_tile
