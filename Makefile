@@ -164,9 +164,10 @@ synth-units:
 	exit $$status
 
 # The full build is timed hierarchically. Each unit under the top is
-# synthesized alone, and the top is timed against their models. The tile
-# comes first because the correlator reads its model.
-MACRO_UNITS ?= corr_tile correlator actuator observation ilc solver lut_gen bank_mgr seq regs
+# synthesized alone, and the top is timed against their models. A unit comes
+# after the units whose models it reads.
+MACRO_UNITS ?= corr_lane corr_tile_shell correlator actuator observation ilc solver lut_gen \
+  bank_mgr seq regs
 synth-macro:
 	@status=0; \
 	for unit in $(MACRO_UNITS); do \

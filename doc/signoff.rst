@@ -206,6 +206,31 @@ report, and ``scripts/flow_report.py`` reads the cell count from
 The critical path must be timed at the slow corner (``WC``). The target
 fails if a report or section is missing or the slack is negative.
 
+After timing, ``syn/model.tcl`` writes a timing model of the design to
+``$FLOW_WORK/models/<design>_WC.lib``, a Liberty cell named after the top
+module, for the slow corner. A design with a path from an input to an output
+gets the model extracted by OpenSTA (``write_timing_model``). That command
+runs one search per input bit, which takes hours on the large units, so a
+design whose ports all start or end at registers is modelled from the setup
+slack of each port bit instead. Each input then carries a setup arc to
+``i_clk`` and each output a clock-to-output arc. The arcs leave out the port
+delays of the constraint, so a parent design charges its own. The
+clock-to-output arcs of the second kind are scalars and do not grow with the
+load that the parent puts on the output. ``scripts/flow_report.py`` writes a
+summary next to the model with the cell, flip-flop and RAM macro counts.
+
+A design whose ``config.mk`` sets ``MODEL_UNITS`` reads the models of those
+designs for its black boxes and adds their counts to its own, and ``make
+synth`` refuses to start while one of the models is missing. The models stand
+in at both corners, so hold is not checked across a unit boundary. ``make
+synth-model`` times again and models a design that is already synthesized in
+``$FLOW_WORK``, for example once the models it reads exist. It times again
+only a design that OpenSTA timed in the first place.
+
+Setting ``SYNTH_MEMORY_GB`` caps the address space of every flow process with
+``prlimit``, so that an overrun ends the run and not other builds on the
+machine.
+
 ``make pnr`` runs the flow to the end for the same design and fails on
 negative setup or hold slack or any violation in the router DRC report.
 Both targets start from a clean flow folder.
@@ -403,9 +428,13 @@ The following units deviate from the shared settings.
      - One lane of the correlator tile with an 18-bit ``B`` operand
        (``B_W = 18``), the wider of its two shapes.
    * - ``corr_tile_shell``
-     - The correlator tile with its 64 lanes as black boxes.
+     - The correlator tile with its 64 lanes as black boxes, each timed by the
+       model of ``corr_lane``. The wide lane stands for the narrow lanes as
+       well, because slang gives the black box the port widths of the wide
+       shape and extends the narrow operands to them.
    * - ``correlator``
-     - The correlator with its tile as a black box.
+     - The correlator with its tile as a black box, timed by the model of
+       ``corr_tile_shell``.
    * - ``corr_tile``
      - Hierarchical synthesis of the whole tile, with each lane mapped as its
        own module.
@@ -515,17 +544,15 @@ across unit boundaries when the whole build is synthesized. A check with
 ``check_setup`` in OpenSTA found no unclocked or unconstrained endpoint in
 the units without a black box. The full tile was not checked this way.
 
-The ILC engine, the bin fitter, the solver, the capture memory, the
-observation unit and the correlator tile are above 40,000 cells and were
-timed at full size, because their synthesis finished in reasonable time. The
-tile is also timed at reduced size in two parts, one lane alone
-(``corr_lane``) and the tile with its lanes as black boxes
-(``corr_tile_shell``), which take minutes instead of about an hour. The
-correlator is timed only at reduced size, with its tile as a black box
-(``correlator``). A path that starts or ends at a black-box pin is not timed.
-These are the lane outputs into the read-back register of the tile shell, and
-the tile read port into the two FP32 converters of the correlator (98
-endpoints, listed under ``check_setup`` in the report).
+The ILC engine, the bin fitter, the solver, the capture memory and the
+observation unit are above 40,000 cells and were timed at full size, because
+their synthesis finished in reasonable time. The correlator tile is timed at
+full size in two parts, one lane alone (``corr_lane``) and the tile with the
+lane model in each of its 64 lanes (``corr_tile_shell``), which take minutes.
+Its cell count then counts every lane as a wide one. The correlator is timed
+with the model of that tile in its black box, so the paths between the tile
+and the correlator are timed as well. The ``corr_tile`` row maps the whole
+tile in one run and takes about an hour on a quiet machine.
 
 A black-box module has no LEF view, so the stock flow cannot load such a
 netlist. For a unit whose configuration sets ``SYNTH_BLACKBOXES``, ``make

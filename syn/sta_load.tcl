@@ -3,11 +3,12 @@ foreach corner {WC BC} {
   foreach lib $::env(${corner}_LIB_FILES) {
     read_liberty -corner $corner $lib
   }
-}
 
-# unit models exist for the slow corner only
-foreach unit $::env(OZK_MODELS) {
-  read_liberty -corner WC $::env(OZK_MODEL_DIR)/${unit}_WC.lib
+  # Unit models are made for the slow corner only and stand in at both
+  # corners, so hold across a unit boundary is not checked.
+  foreach unit $::env(OZK_MODELS) {
+    read_liberty -corner $corner $::env(OZK_MODEL_DIR)/${unit}_WC.lib
+  }
 }
 
 # The netlist keeps the parameters of a black-box instance, which the Verilog

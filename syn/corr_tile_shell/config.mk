@@ -6,5 +6,7 @@ UNIT_SOURCES = \
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
 
-# operand buses and read-back of the tile, with the lanes timed in corr_lane
+# Operand buses and read-back of the tile, with each lane timed by the model
+# of corr_lane. Its wide shape stands for the narrow lanes as well.
 export SYNTH_BLACKBOXES = ozk_corr_lane
+MODEL_UNITS = corr_lane

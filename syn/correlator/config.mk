@@ -13,7 +13,7 @@ UNIT_SOURCES = \
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
 
-# The tile of 64 lanes is synthesized on its own (corr_tile), so here it is a
-# black box timed by the model that run leaves.
+# The tile is a black box here, timed by the model of corr_tile_shell. The
+# tile of 64 lanes does not map flat in reasonable time.
 export SYNTH_BLACKBOXES = ozk_corr_tile
-MODEL_UNITS = corr_tile
+MODEL_UNITS = corr_tile_shell
