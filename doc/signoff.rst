@@ -216,7 +216,10 @@ slack of each port bit instead. Each input then carries a setup arc to
 ``i_clk`` and each output a clock-to-output arc. The arcs leave out the port
 delays of the constraint, so a parent design charges its own. The
 clock-to-output arcs of the second kind are scalars and do not grow with the
-load that the parent puts on the output. ``scripts/flow_report.py`` writes a
+load that the parent puts on the output. On the LUT generator the two kinds
+agree within 16 ps for setup, because the port-slack model takes the larger
+of the rise and fall values, and within 4 ps for clock-to-output at the
+smallest load. ``scripts/flow_report.py`` writes a
 summary next to the model with the cell, flip-flop and RAM macro counts.
 
 A design whose ``config.mk`` sets ``MODEL_UNITS`` reads the models of those
@@ -441,9 +444,12 @@ The following units deviate from the shared settings.
 
 The figures below are post-synthesis at the slow corner, before placement,
 with ideal clocks and without wire parasitics, and include the port delays. Each was
-measured with ``make synth SYNTH_DESIGN=<unit>``. The last column says whether a row was
-measured on the RTL as it stands now or before the latest changes to its unit, which have
-not been timed yet.
+measured with ``make synth SYNTH_DESIGN=<unit>``, and the two rows that read models were
+timed again with ``make synth-model`` once the models existed. The last column says
+whether a row was measured on the RTL as it stands now or before the latest changes to its
+unit. The ``corr_tile`` run on the present RTL was stopped after 52 minutes, when it had
+mapped 8 of its 64 lanes on the loaded machine, so its row is from before the latest
+changes.
 
 .. list-table::
    :header-rows: 1
@@ -489,16 +495,16 @@ not been timed yet.
      - before the latest changes
    * - ``corr_tile_shell``
      - ``ozk_corr_tile``
-     - 20,525
-     - +2,277.4 ps
-     - ``i_read_col`` to the read-back register ``pick_re_r``
-     - before the latest changes
+     - 633,901 with 64 lane models (20,525 without)
+     - +1,776.7 ps
+     - the operand bus ``col_bus_q_r`` to ``i_b_q`` of a wide lane model
+     - present
    * - ``correlator``
      - ``ozk_correlator``
-     - 396,398
-     - +1,512.1 ps
-     - ``coeff_power_r`` to ``product_i_r`` in the basis generator
-     - before the latest changes
+     - 1,036,159 with the tile model (402,259 without)
+     - +1,504.0 ps
+     - ``power_s3_r`` to ``power_s4_r`` in the basis generator
+     - present
    * - ``solver``
      - ``ozk_solver``
      - 60,567
@@ -537,12 +543,12 @@ not been timed yet.
      - present
 
 Every unit timed here meets 307.2 MHz at the slow corner after synthesis. The
-smallest margin is +1,007.0 ps, in the observation unit. The paths marked as
+smallest margin is +936.2 ps, in the register block. The paths marked as
 without a register run from an input port to an output port through logic
-only, so each is charged both port delays. They will have to be timed again
-across unit boundaries when the whole build is synthesized. A check with
-``check_setup`` in OpenSTA found no unclocked or unconstrained endpoint in
-the units without a black box. The full tile was not checked this way.
+only, so each is charged both port delays. The full build times them again
+across the unit boundaries (see Full build). A check with ``check_setup`` in
+OpenSTA found no unclocked or unconstrained endpoint in the units without a
+black box, nor in ``corr_tile_shell`` and ``correlator`` with their models.
 
 The ILC engine, the bin fitter, the solver, the capture memory and the
 observation unit are above 40,000 cells and were timed at full size, because
@@ -560,10 +566,191 @@ synth`` stops the flow after Yosys and times the netlist with OpenSTA
 (``syn/sta.tcl``), which writes the same report sections as the stock flow
 and adds the ``check_setup`` list.
 
-The actuator was not synthesized again for this table. Its flow variables
-resolve to the same values as before the shared configuration. The figures
-in the actuator chapter were measured before this change, with the reset
-timed.
+The actuator was synthesized again on the present RTL with the shared
+configuration and the reset untimed, and gave the same cell count and slack
+as in the actuator chapter.
+
+Full build
+----------
+
+The Macro build (top ``ozk_dpd_macro`` with its shipped parameters of four
+chains, 12 branches and a 14-bit ORx) is synthesized and timed
+hierarchically by ``make synth-macro``. Each unit below the top level is
+first synthesized alone by ``make synth`` as in the unit table, in the order
+of ``MACRO_UNITS`` (``corr_lane``, ``corr_tile_shell``, ``correlator``,
+``actuator``, ``observation``, ``ilc``, ``solver``, ``lut_gen``,
+``bank_mgr``, ``seq``, ``regs``), and leaves its model. ``make synth
+SYNTH_DESIGN=macro`` then maps the top level (``ozk_dpd_macro``, ``ozk_dpd``
+and ``ozk_seq_fit``) with the nine units as black boxes and times it with
+OpenSTA against their models. The four chains share one actuator netlist and
+model. Every path that crosses a unit boundary is timed at the top level from
+the unit model, and every path inside a unit is timed in that unit's own run.
+
+A flat run does not fit on the machine. One Yosys run of the whole build,
+with every module kept and mapped once, was tried first. ``read_slang`` gives
+every instance its own module, so it held the four actuators separately, and
+it was ended by the kernel (signal 9) when the machine ran out of memory,
+after 25 minutes and 8.8 GB, before any cell was mapped. OpenSTA needed 2.0 GB
+for the 626,680 cells of the tile netlist, so a flat timing of about 5.5
+million cells would need about 17 GB by the same ratio.
+
+The figures below come from the steps of ``make synth-macro`` run one at a
+time, with ``make synth-model`` for the units that were synthesized before
+the models existed. The whole target has not been run as one command. The
+observation model was made from the netlist of the observation row (596,078
+cells), which was synthesized earlier from the same sources. Two runs of
+that unit on the present sources were ended from outside the flow before
+mapping finished, the first by SIGTERM. The elaborated RTLIL of the earlier
+run equals that of the present sources apart from source line attributes.
+
+.. list-table:: Cells of the full build (``make synth-macro``)
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Cells each
+     - Flip-flops each
+     - RAM macros each
+   * - ``ozk_actuator``
+     - 4
+     - 892,630
+     - 66,561
+     - none
+   * - ``ozk_correlator`` with its tile
+     - 1
+     - 1,036,159
+     - 42,741
+     - none
+   * - ``ozk_observation``
+     - 1
+     - 596,078
+     - 40,864
+     - 20 ``fakeram7_256x256``, 24 ``fakeram7_256x32``
+   * - ``ozk_ilc``
+     - 1
+     - 144,163
+     - 13,667
+     - none
+   * - ``ozk_solver``
+     - 1
+     - 60,567
+     - 8,845
+     - 5 ``fakeram7_128x64``
+   * - ``ozk_regs``
+     - 1
+     - 32,319
+     - 4,075
+     - none
+   * - ``ozk_lut_gen``
+     - 1
+     - 26,523
+     - 4,814
+     - none
+   * - ``ozk_seq``
+     - 1
+     - 12,096
+     - 1,659
+     - none
+   * - ``ozk_bank_mgr``
+     - 1
+     - 2,257
+     - 168
+     - 2 ``fakeram7_256x32``
+   * - top level (``ozk_dpd_macro``, ``ozk_dpd``, ``ozk_seq_fit``)
+     - 1
+     - 2,958
+     - 51
+     - none
+
+The full build has 5,483,640 cells, 383,128 of them flip-flops, and 51 RAM
+macros (20 ``fakeram7_256x256``, 26 ``fakeram7_256x32`` and 5
+``fakeram7_128x64``). The correlator count takes every tile lane as a wide
+one, so it is slightly high.
+
+The worst setup slack of the full build at the slow corner is +718.4 ps. The
+path runs from the ``i_paddr`` port (651 ps input delay) through the APB
+decode of the register block (1,039.0 ps) and the LUT write steering of the
+bank manager (500.8 ps) to the ``i_lut_wr`` port of the first actuator, whose
+model asks 345.8 ps for setup. The bank manager drives that bus to all four
+actuators without a buffer tree, which gives it a 690 ps slew, and the
+actuator model does not grow with input slew. The figure will change once
+placement buffers this net.
+
+.. list-table:: Worst setup path into and out of each unit (``make synth SYNTH_DESIGN=macro``)
+   :header-rows: 1
+   :widths: 16 32 10 32 10
+
+   * - Unit
+     - Worst path into the unit
+     - Slack (ps)
+     - Worst path out of the unit
+     - Slack (ps)
+   * - actuator, chain 0
+     - ``i_paddr`` port through the register block and the bank manager
+     - +718.4
+     - ``o_drain`` to ``i_lut_wr`` of chain 0
+     - +1,337.4
+   * - actuator, chains 1 to 3
+     - same path
+     - +733.0 to +886.3
+     - same path
+     - +1,264.9 to +1,344.3
+   * - solver
+     - ``i_paddr`` port to ``i_theta_wr_gnt``
+     - +830.7
+     - ``o_theta_rd_req`` to its own ``i_theta_wr_gnt``
+     - +2,067.2
+   * - lut_gen
+     - ``i_paddr`` port to ``i_theta_rd_gnt``
+     - +1,176.9
+     - ``o_theta_rd_req`` to ``i_theta_wr_gnt`` of the solver
+     - +2,184.7
+   * - bank_mgr
+     - ``i_paddr`` port through the register block to ``i_apb_lut_wr``
+     - +1,231.0
+     - the worst path of the build
+     - +718.4
+   * - observation
+     - ``o_cap_cfg`` of the sequencer to ``i_cap_cfg``
+     - +1,410.6
+     - ``o_cap_apb_rsp`` to ``i_cap_rsp`` of the register block
+     - +1,934.4
+   * - regs
+     - the ``i_paddr`` port into the unit
+     - +1,463.2
+     - the worst path of the build
+     - +718.4
+   * - correlator
+     - ``o_fit_start`` of the sequencer to ``i_rhs``
+     - +1,681.3
+     - ``o_busy`` to its own ``i_start``
+     - +2,235.9
+   * - ilc
+     - ``o_job_busy`` of the sequencer to ``i_play_start``
+     - +1,801.7
+     - ``o_pass_busy`` to ``i_rhs`` of the correlator
+     - +2,173.4
+   * - seq
+     - ``o_timer_interval`` of the register block to ``i_timer_interval``
+     - +1,807.2
+     - ``o_job_busy`` to ``i_lut_wr`` of the actuator of chain 0
+     - +805.2
+
+Each row gives the start and end point of the path, and the report of
+``make synth SYNTH_DESIGN=macro`` lists them in its ``unit boundaries``
+section. Of the paths in the table that start at a register of a unit
+rather than at a port, the worst is the last row, +805.2 ps. ``check_setup`` reports 670 endpoints that no path reaches: 643
+request inputs of the observation unit, 16 inputs of the register block, 6
+of the ILC engine, 4 of the sequencer and the top-level register
+``play_index_r[0]``. The ones traced by hand are driven by output bits that
+the source unit ties to a constant, which therefore carry no clock-to-output
+arc in its model. Among them are 321 of the 335 request bits from the ILC
+engine and from the correlator, the top bit of the ILC error norm and bit 0
+of the ILC play index. The other endpoints were not traced one by one.
+
+Setup is the only check of the full build after synthesis. Hold across a
+unit boundary is not checked, the reset is untimed as in every unit, and
+clocks are ideal.
 
 Continuous integration
 ----------------------

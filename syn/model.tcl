@@ -31,7 +31,8 @@ proc write_port_model {name library path} {
     if {[get_property $port direction] eq "input"} {
       set cap [expr {[[get_nets $full] pin_capacitance [sta::cmd_scene] max] * 1e15}]
       lappend lines "direction : input;" "capacitance : [format %.4f $cap];"
-      if {[string is double -strict $slack] && $slack < $period} {
+      # an unloaded input reports a negative slack, so it gets no arc
+      if {$cap > 0 && [string is double -strict $slack] && $slack < $period} {
         set setup [expr {$period - $::input_max - $slack}]
         lappend lines "timing() { related_pin : \"i_clk\"; timing_type : setup_rising;" \
           "  [scalar rise_constraint $setup] [scalar fall_constraint $setup] }"

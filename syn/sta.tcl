@@ -15,8 +15,10 @@ proc section {title} {
 
 section report_worst_slack
 report_worst_slack -max >> $report
+# A path between two unit models has the same delay at both corners, so the
+# critical path is reported at the slow corner to avoid picking the fast one.
 section "report_checks -path_delay max"
-report_checks -path_delay max -fields {slew cap input net fanout} -format full_clock_expanded \
+report_checks -path_delay max -scenes WC -fields {slew cap input net fanout} -format full_clock_expanded \
   >> $report
 section "report_checks -path_delay min"
 report_checks -path_delay min -fields {slew cap input net fanout} -format full_clock_expanded \

@@ -97,11 +97,14 @@ identification tests.
 | tracking through PA drift, mu = 1 | restored | within 3 dB of the figure before the drift in 3 rounds | `test-track_drift`, `test-track_drift_gain2` |
 | solver and LUT generator | at most 35,000 clocks | 16,043 clocks worst | `test-solver_unit` |
 | one actuator at 307.2 MHz, ASAP7 slow corner | no negative slack | +1,628.9 ps, 892,630 cells after synthesis | `synth` |
-| every other unit at 307.2 MHz, ASAP7 slow corner | no negative slack | +936.2 ps worst after synthesis (register block), the correlator not yet re-timed after its latest changes | `synth SYNTH_DESIGN=<unit>` |
+| every other unit at 307.2 MHz, ASAP7 slow corner | no negative slack | +936.2 ps worst after synthesis (register block), the full tile alone not re-timed on the present RTL | `synth SYNTH_DESIGN=<unit>` |
+| full Macro build at 307.2 MHz, ASAP7 slow corner | no negative slack | +718.4 ps after synthesis, timed hierarchically against unit models, 5,483,640 cells, 51 RAM macros | `synth-macro` |
 
-Synthesis runs outside CI (`make synth`, `make synth-units`), and unit
-timing is listed in doc/signoff.rst. The full Macro build has not been
-synthesized as one design and no layout has been run. Both builds identify
+Synthesis runs outside CI (`make synth`, `make synth-units`, `make
+synth-macro`), and unit and full-build timing are listed in doc/signoff.rst.
+The full Macro build is synthesized unit by unit and its top level is timed
+against the unit models, because one netlist of the whole build does not fit
+in memory. No layout has been run. Both builds identify
 and track at the top level. Known issues are listed in doc/known_issues.rst.
 
 ## Packages
