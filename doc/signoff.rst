@@ -214,13 +214,13 @@ runs one search per input bit, which takes hours on the large units, so a
 design whose ports all start or end at registers is modelled from the setup
 slack of each port bit instead. Each input then carries a setup arc to
 ``i_clk`` and each output a clock-to-output arc. The arcs leave out the port
-delays of the constraint, so a parent design charges its own. The
-clock-to-output arcs of the second kind are scalars and do not grow with the
-load that the parent puts on the output. On the LUT generator the two kinds
-agree within 16 ps for setup, because the port-slack model takes the larger
-of the rise and fall values, and within 4 ps for clock-to-output at the
-smallest load. ``scripts/flow_report.py`` writes a
-summary next to the model with the cell, flip-flop and RAM macro counts.
+delays of the constraint, so a parent design charges its own. The arcs of a
+port-slack model are scalars, so they do not grow with the input slew or the
+output load that the parent applies. On the LUT generator the two kinds of
+model agree within 16 ps for setup, because the port-slack model takes the
+larger of the rise and fall values, and within 4 ps for clock-to-output at
+the smallest load. ``scripts/flow_report.py`` writes a summary next to the
+model with the cell, flip-flop and RAM macro counts.
 
 A design whose ``config.mk`` sets ``MODEL_UNITS`` reads the models of those
 designs for its black boxes and adds their counts to its own, and ``make
@@ -231,8 +231,8 @@ synth-model`` times again and models a design that is already synthesized in
 only a design that OpenSTA timed in the first place.
 
 Setting ``SYNTH_MEMORY_GB`` caps the address space of every flow process with
-``prlimit``, so that an overrun ends the run and not other builds on the
-machine.
+``prlimit``, so that an allocation past the cap ends the run. The cap
+protects other builds only when it is below the memory that is free.
 
 ``make pnr`` runs the flow to the end for the same design and fails on
 negative setup or hold slack or any violation in the router DRC report.
