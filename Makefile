@@ -88,8 +88,8 @@ SYNTH_MIN_FREE_GB ?= 8
 FLOW_WORK ?= /tmp/ozk_flow
 SYNTH_CONFIG := syn/$(SYNTH_DESIGN)/config.mk
 FLOW_DIR := $(abspath $(FLOW_WORK))/$(SYNTH_DESIGN)
-# SYNTH_MEMORY_GB caps the address space of every flow process, so that an
-# overrun stops this run and not the other builds on the machine.
+# SYNTH_MEMORY_GB caps the address space of every flow process. Set it below
+# the free memory, so that an overrun ends this run and not other builds.
 SYNTH_MEMORY_GB ?=
 FLOW_LIMIT := $(if $(SYNTH_MEMORY_GB),prlimit --as=$(shell echo $$(( $(SYNTH_MEMORY_GB) << 30 ))))
 FLOW_MAKE := $(FLOW_LIMIT) env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL OZK_ROOT=$(CURDIR) \
