@@ -596,12 +596,7 @@ million cells would need about 17 GB by the same ratio.
 
 The figures below come from the steps of ``make synth-macro`` run one at a
 time, with ``make synth-model`` for the units that were synthesized before
-the models existed. The whole target has not been run as one command. The
-observation model was made from the netlist of the observation row (596,078
-cells), which was synthesized earlier from the same sources. Two runs of
-that unit on the present sources were ended from outside the flow before
-mapping finished, the first by SIGTERM. The elaborated RTLIL of the earlier
-run equals that of the present sources apart from source line attributes.
+the models existed. The whole target has not been run as one command.
 
 .. list-table:: Cells of the full build (``make synth-macro``)
    :header-rows: 1
