@@ -13,6 +13,7 @@ UNIT_SOURCES = \
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
 
-# The tile holds 64 lanes and is timed on its own (corr_tile_shell, corr_lane),
-# so here it is a black box and only the shell around it is mapped.
+# The tile is a black box here, timed by the model of corr_tile_shell. The
+# tile of 64 lanes does not map flat in reasonable time.
 export SYNTH_BLACKBOXES = ozk_corr_tile
+MODEL_UNITS = corr_tile_shell
