@@ -16,10 +16,13 @@ Features not yet built
    * - Item
      - Reason and state
    * - Full Macro synthesis and layout
-     - Each unit has been synthesized alone (see the sign-off document), and
-       every unit meets 307.2 MHz after synthesis at the slow corner. The
-       full Macro build has not been synthesized as one design, no unit has
-       been placed, and ``make pnr`` has not been run.
+     - The full Macro build is synthesized unit by unit and its top level is
+       timed against slow-corner unit models (``make synth-macro``,
+       +718.4 ps, 5,483,640 cells). ``make synth-macro`` has not been run as
+       one command. One flat Yosys run of the whole build ran out of memory.
+       Hold across unit boundaries is not checked, the port-slack models
+       ignore input slew and output load, no unit has been placed, and
+       ``make pnr`` has not been run.
    * - Small-cell register fields and slope table access
      - The slope table of the bin fitter is not mapped to registers, and
        Small-cell tracking has no amplitude threshold register of its own.
@@ -185,12 +188,18 @@ Weaknesses
      - The latency from a ``CH_CTRL.DPD_EN`` write to the arm is not
        specified, so ``identify_swap_strobe`` shows one consistent latency
        rather than the exact clock on which an arm meets a strobe.
-   * - Port-to-port paths of the units
-     - The bank manager, sequencer, register block and capture memory each
-       have a path from an input to an output without a register. Each unit
-       meets timing alone, but no path across unit boundaries has been timed.
+   * - Paths between units
+     - Paths across unit boundaries are timed at the top level of the full
+       build. The worst is +718.4 ps, from ``i_paddr`` through the register
+       block and the bank manager into the LUT write port of an actuator.
+       That net is unbuffered before placement (690 ps slew into four
+       actuators), which the unit models do not account for.
+   * - Unreached endpoints of the full build
+     - The timing of the full build lists 670 endpoints that no path
+       reaches. The ones traced are driven by output bits that their source
+       unit ties to a constant. The rest have not been traced one by one.
    * - Correlator timed in parts
-     - The correlator is timed with its tile as a black box, and the tile on
-       its own. The tile's read port into the two FP32 converters (98
-       endpoints) is not timed, and the whole correlator has not been
-       synthesized as one design.
+     - The correlator is timed with a model of its tile, and the tile with
+       the model of the wide lane in all 64 lanes. The narrow lane shape is
+       not synthesized alone, and the one-run synthesis of the tile
+       (``corr_tile``) has not been repeated on the present RTL.

@@ -599,7 +599,13 @@ million cells would need about 17 GB by the same ratio.
 
 The figures below come from the steps of ``make synth-macro`` run one at a
 time, with ``make synth-model`` for the units that were synthesized before
-the models existed. The whole target has not been run as one command.
+the models existed. The whole target has not been run as one command. They
+were measured on the RTL before the latest changes to the observation unit
+(one-pass refinement, loop gain extremes, slip centre), the solver (norm in
+the balanced basis), the sequencer (verified peak, pooled live scoring) and
+the register block. Those units have been timed alone since, as the unit
+table shows, but the full build has not been timed again with their new
+models.
 
 .. list-table:: Cells of the full build (``make synth-macro``)
    :header-rows: 1
