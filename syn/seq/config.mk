@@ -3,6 +3,7 @@ UNIT_SOURCES = \
   ozk_pkg.sv \
   ozk_fp_pkg.sv \
   ozk_fp_mul.sv \
+  ozk_fp_add.sv \
   ozk_fp_cmp.sv \
   ozk_fp_from_fixed.sv \
   ozk_seq_timer.sv \
