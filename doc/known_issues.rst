@@ -44,12 +44,23 @@ Failing tests
        (0.0041 samples at N = 8,192). The remaining spread looks random
        across fractions and its cause has not been found.
    * - ``observation_budget``
-     - Delay search, refinement and gain estimate take 25,655 clocks at
+     - Delay search, refinement and gain estimate take 17,499 clocks at
        N = 8,192 with 256 lags, against the 15,000 of the architecture's
-       identification budget, because the three refinement passes read the
-       whole capture to meet the accuracy above. The whole identification
-       stays within the specification's 800,000 clocks (740,112 in
-       ``identify_clocks``).
+       identification budget, after two attempts (the search streamed at the
+       word rate, then the three refinement probes in one pass). The search
+       takes 8,780 clocks, bound by its 32 complex products a clock, and the
+       probe and gain passes are each bound by the one REF word of slot 2
+       every four clocks. A further cut needs a second REF read slot during
+       the alignment or a wider search. The whole identification stays
+       within the specification's 800,000 clocks (``identify_clocks``).
+
+Checks that fail or do not run
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
    * - Check
      - Reason and state
    * - ``make formal``, peak-limit proof
