@@ -101,8 +101,11 @@ Weaknesses
      - Left in the actuator: stage 10 (chained 5-bit index adds around a 32:1
        multiplexer), stage 24 (multiply followed by a shifter) and stage 25
        (multiply followed by a 2:1 multiplexer). Left in the observation
-       unit: single 33-bit to 35-bit adds without a multiplexer, the Farrow
-       rounding and saturation stage and its 17x15 products. ``ozk_fp_mul``
+       unit: 18x14 products of ``ozk_obs_gain`` and of the Farrow tap
+       generator, a 34-bit compare in the slip decision and a 6:1 select in
+       front of the 16x16 square of the refinement. Every add of the
+       observation unit now has operands of at most 32 bits. The shared
+       ``ozk_cordic_mag`` holds a 20x17 multiply. ``ozk_fp_mul``
        holds one 24x12 multiply per stage. The bin fitter's slope division
        ends in a 28-bit increment and compare in one stage.
    * - Condition estimate
@@ -132,8 +135,10 @@ Weaknesses
        capture, with the cause not found.
    * - Farrow weights not compared bit for bit
      - No test compares the Farrow weights, or the conditioned stream, bit for
-       bit with the rule in the observation document. The observation unit
-       test scores the stream by NMSE.
+       bit with the rule in the observation document, nor the Q1.15 taps of
+       the refinement probes, which are checked only through the refinement
+       model (within 0.0001 samples). The observation unit test scores the
+       stream by NMSE.
    * - Slip check coverage
      - Live captures are not slip-checked, and the last 32 samples of a
        repetition are checked only through the next repetition. The
