@@ -36,13 +36,6 @@ Failing tests
 
    * - Test
      - Reason and state
-   * - ``identify_align_sweep``
-     - The estimated delay is off by up to 0.0061 samples at N = 2,048
-       (limit 0.005), 2 of 20 fractions over the limit. The fractional
-       refinement now correlates the whole capture, which brought the worst
-       error down from 0.0193 samples and made ``identify_clocks`` pass
-       (0.0041 samples at N = 8,192). The remaining spread looks random
-       across fractions and its cause has not been found.
    * - ``observation_budget``
      - Delay search, refinement and gain estimate take 17,499 clocks at
        N = 8,192 with 256 lags, against the 15,000 of the architecture's
