@@ -1099,12 +1099,12 @@ commit, against the desired signal at the plant's true delay.
 ==========================================  ==============  =========================================
 Figure                                      Target          Measured
 ==========================================  ==============  =========================================
-identification clocks, N = 8,192, K = 8,    800,000         740,112 (JOB_CLOCKS 740,111), committed,
+identification clocks, N = 8,192, K = 8,    800,000         740,307 (JOB_CLOCKS 740,306), committed,
 L = 16, alignment estimated                                 alignment estimated
 (``make test-identify_clocks``)
-estimated delay against the plant in the    0.005 samples   -0.0041, c 0.013 % (limit 0.2 %)
+estimated delay against the plant in the    0.005 samples   +0.0002, c 0.002 % (limit 0.2 %)
 same run
-estimated delay, fraction 0 to 0.95,         0.005 samples   0.0061 at 0.65 (fails), 2 of 20 over
+estimated delay, fraction 0 to 0.95,         0.005 samples   0.0028 at 0.00, 0 of 20 over
 N = 2,048 (``identify_align_sweep``)
 delay 90 and 105 in a window of 90 to 105,   found,          both found,
 89 and 106 outside                           refused         89 and 106 refused with
@@ -1189,9 +1189,9 @@ the same at 40 dB ORx SNR                   within 3 dB in  commanded: -56.8, dr
 ==========================================  ==============  =========================================
 
 The 20 dB SNR case with L = 64 is ``identify_align_loop20``. With the
-fractional refinement over the whole capture, ``identify_clocks`` estimates
-the delay within 0.0041 samples, while ``identify_align_sweep`` still misses
-the 0.005-sample limit by up to 0.0011 samples. At zero fraction the closed
+three refinement probes in one pass on Q1.15 taps, ``identify_clocks``
+estimates the delay within 0.0002 samples and ``identify_align_sweep``
+within 0.0028 samples. At zero fraction the closed
 loop of the tests that estimate the alignment sits near -33 dB, because the
 PA output lags yd by the group delay of the PA (0.08 to 0.09 samples). At the
 plant's true delay the same runs reach -53 dB. The model aligns the
