@@ -170,6 +170,12 @@ module ozk_dpd
   err_e align_err;
   logic [STEP_W-1:0] auto_step;
   logic auto_step_valid;
+  logic slope_busy;
+  logic [CHAINS-1:0] slope_valid;
+  logic slope_rd;
+  logic [CHAIN_W-1:0] slope_rd_chain;
+  logic [NODE_W-1:0] slope_rd_node;
+  logic [BIN_SLOPE_W-1:0] slope_rd_data;
 
   ozk_regs #(
       .CHAINS        (CHAINS),
@@ -247,6 +253,12 @@ module ozk_dpd
       .o_config_chain   (config_chain),
       .i_bank_status    (bank_status),
       .i_bank_log       (bank_log),
+      .i_slope_busy     (slope_busy),
+      .i_slope_valid    (slope_valid),
+      .o_slope_rd       (slope_rd),
+      .o_slope_rd_chain (slope_rd_chain),
+      .o_slope_rd_node  (slope_rd_node),
+      .i_slope_rd_data  (slope_rd_data),
       .o_cap_req        (cap_apb_req),
       .i_cap_rsp        (cap_apb_rsp)
   );
@@ -732,6 +744,15 @@ module ozk_dpd
     assign lut_rd_bank = regs_lut_rd_bank;
     assign lut_rd_branch = regs_lut_rd_branch;
     assign lut_rd_node = regs_lut_rd_node;
+
+    // no slope tables in this build, the register block leaves the window unmapped
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_slope;
+    assign unused_slope = ^{slope_rd, slope_rd_chain, slope_rd_node};
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign slope_busy = 1'b0;
+    assign slope_valid = '0;
+    assign slope_rd_data = '0;
   end else begin : g_bin_fit
     /* verilator lint_off UNUSEDSIGNAL */
     // the bin fitter has no Gram step, no theta and only mu of the solver settings
@@ -785,11 +806,6 @@ module ozk_dpd
     end
 
     logic [CORR_SAT_COUNT_W-1:0] sat_count;
-    /* verilator lint_off UNUSEDSIGNAL */
-    // the slope tables are not mapped to registers
-    logic [CHAINS-1:0] slope_valid;
-    logic [BIN_SLOPE_W-1:0] slope_rd_data;
-    /* verilator lint_on UNUSEDSIGNAL */
 
     ozk_bin_fit #(
         .CHAINS(CHAINS)
@@ -804,7 +820,7 @@ module ozk_dpd
         .i_log2_n        (job_ilc_cfg.log2_n),
         .i_bank          (shadow_bank),
         .i_live_bank     (live_bank),
-        .i_amp_threshold (job_ilc_cfg.amp_threshold),
+        .i_amp_threshold (job_ilc_cfg.track_threshold),
         .i_mu            (job_solver_cfg.mu),
         .o_busy          (fit_busy),
         .o_done          (fit_done),
@@ -820,11 +836,13 @@ module ozk_dpd
         .i_lut_rd_gnt    (fit_lut_rd_gnt),
         .i_lut_rd_data   (fit_lut_rd_data),
         .o_lut_wr        (job_lut_wr),
-        .i_slope_rd      (1'b0),
-        .i_slope_rd_chain('0),
-        .i_slope_rd_node ('0),
+        .i_slope_rd      (slope_rd),
+        .i_slope_rd_chain(slope_rd_chain),
+        .i_slope_rd_node (slope_rd_node),
         .o_slope_rd_data (slope_rd_data)
     );
+
+    assign slope_busy = fit_busy;
 
     assign fit_writing = fit_busy;
     assign fit_phase = PHASE_FIT;

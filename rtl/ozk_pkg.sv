@@ -222,6 +222,7 @@ package ozk_pkg;
     logic [STEP_W-1:0] init_gain;
     logic [MAG_W-1:0] amp_threshold;
     logic [MAG_W-1:0] pa_max;
+    logic [MAG_W-1:0] track_threshold;
   } ilc_cfg_t;
 
   // ILC engine passes and reported norms
@@ -493,6 +494,7 @@ package ozk_pkg;
   localparam logic [15:0] REG_ILC_INIT_GAIN = 16'h003C;
   localparam logic [15:0] REG_ILC_AMP_THRESHOLD = 16'h0040;
   localparam logic [15:0] REG_ILC_PA_MAX = 16'h0044;
+  localparam logic [15:0] REG_TRACK_AMP_THRESHOLD = 16'h004C;
   localparam logic [15:0] REG_CAP_CTRL = 16'h0050;
   localparam logic [15:0] REG_CAP_SETTLE = 16'h0054;
   localparam logic [15:0] REG_CAP_WATCHDOG = 16'h0058;
@@ -537,6 +539,8 @@ package ozk_pkg;
 
   localparam logic [15:0] WIN_THETA_BASE = 16'h1000;
   localparam logic [15:0] WIN_THETA_SIZE = 16'h0800;
+  localparam logic [15:0] WIN_SLOPE_BASE = 16'h2000;
+  localparam logic [15:0] WIN_SLOPE_SIZE = 16'h0400;
   localparam logic [15:0] WIN_LUT_BASE = 16'h4000;
   localparam logic [15:0] WIN_LUT_SIZE = 16'h4000;
   localparam logic [15:0] WIN_CAP_BASE = 16'h8000;

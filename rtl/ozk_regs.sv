@@ -82,6 +82,13 @@ module ozk_regs
     input bank_status_t [CHAINS-1:0] i_bank_status,
     input log_entry_t i_bank_log,
 
+    input logic i_slope_busy,
+    input logic [CHAINS-1:0] i_slope_valid,
+    output logic o_slope_rd,
+    output logic [CHAIN_W-1:0] o_slope_rd_chain,
+    output logic [NODE_W-1:0] o_slope_rd_node,
+    input logic [BIN_SLOPE_W-1:0] i_slope_rd_data,
+
     output cap_req_t o_cap_req,
     input  cap_rsp_t i_cap_rsp
 );
@@ -90,6 +97,7 @@ module ozk_regs
   localparam int LOG_COUNT_W = $clog2(LOG_DEPTH + 1);
   localparam int LOG_PORTS = 3;
   localparam build_e BUILD = BRANCHES == SMALL_BRANCHES ? BUILD_SMALL : BUILD_MACRO;
+  localparam bit HAS_SLOPE = BUILD == BUILD_SMALL;
   localparam logic [31:0] BUILD_WORD = {8'd0, 8'(ORX_WIDTH), 8'(BRANCHES), 4'(CHAINS), 4'(BUILD)};
 
   localparam int JOB_FIELD_CHAIN = 4;
@@ -116,14 +124,17 @@ module ozk_regs
   logic in_theta;
   logic in_lut;
   logic in_cap;
+  logic in_slope;
   logic [3:0] chain_block;
   logic [CHAIN_W-1:0] block_chain;
   logic block_chain_ok;
   logic [CHAIN_W-1:0] theta_chain;
   logic [CHAIN_W-1:0] lut_chain;
   logic [BRANCH_W-1:0] lut_branch;
+  logic [CHAIN_W-1:0] slope_chain;
   logic theta_ok;
   logic lut_ok;
+  logic slope_ok;
 
   assign in_global = i_paddr[15:8] == 8'h00;
   assign chain_block = i_paddr[11:8];
@@ -138,6 +149,9 @@ module ozk_regs
   assign lut_branch = i_paddr[11:8];
   assign lut_ok = int'(lut_chain) < CHAINS && int'(lut_branch) < BRANCHES;
   assign in_cap = i_paddr[15];
+  assign in_slope = i_paddr[15:10] == WIN_SLOPE_BASE[15:10];
+  assign slope_chain = i_paddr[9:8];
+  assign slope_ok = HAS_SLOPE && int'(slope_chain) < CHAINS;
 
   logic [15:0] word_addr;
   assign word_addr = {i_paddr[15:2], 2'b00};
@@ -209,6 +223,7 @@ module ozk_regs
         .i_guard_hit     (i_guard_hit[c]),
         .i_timeout_hit   (i_timeout_hit[c]),
         .i_lut_sat       (i_lut_sat[c]),
+        .i_slope_valid   (i_slope_valid[c]),
         .i_align_wr      (i_align.valid && i_align.chain == CHAIN_W'(c)),
         .i_align         (i_align.value),
         .i_nmse_wr       (i_nmse.valid && i_nmse.chain == CHAIN_W'(c)),
@@ -362,6 +377,9 @@ module ozk_regs
       end else begin
         write_err = window_store_err;
       end
+    end else if (in_slope) begin
+      mapped = slope_ok;
+      write_err = ERR_REFUSED_WRITE;
     end else if (in_cap) begin
       mapped = 1'b1;
       if (i_pstrb != 4'hF || page_mem != CAP_MEM_REF) begin
@@ -381,44 +399,61 @@ module ozk_regs
   logic refused;
   logic start_theta_read;
   logic start_lut_read;
+  logic slope_valid;
   logic window_data_valid;
   logic [31:0] window_data;
   logic [31:0] prdata_r, prdata_nxt;
 
-  assign refused = i_pwrite ? write_err != ERR_NONE : !mapped;
+  // The slope table sits in a one-port RAM of the bin fitter, so a read
+  // while the fitter runs is refused rather than held for up to a whole fit.
+  assign refused = i_pwrite ? write_err != ERR_NONE : !mapped || (in_slope && i_slope_busy);
   assign commit  = first_access && ready && i_pwrite && write_err == ERR_NONE;
 
   ozk_regs_window #(
       .CHAINS        (CHAINS),
       .LUT_RD_LATENCY(LUT_RD_LATENCY)
   ) u_window (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_access     (access),
-      .i_write      (i_pwrite),
-      .i_refused    (refused),
-      .i_theta      (in_theta && theta_ok),
-      .i_lut        (in_lut && lut_ok),
-      .i_cap        (in_cap),
-      .o_first      (first_access),
-      .o_ready      (ready),
-      .o_theta_read (start_theta_read),
-      .i_theta_rdata(i_apb_theta_rdata),
-      .o_lut_read   (start_lut_read),
-      .i_lut_chain  (lut_chain),
-      .i_lut_empty  (window_empty),
-      .i_lut_rd_data(i_lut_rd_data),
-      .i_cap_mem    (page_mem),
-      .i_cap_addr   ({page_bit, i_paddr[14:6]}),
-      .i_cap_slot   (i_paddr[5:3]),
-      .i_cap_part   (i_paddr[2]),
-      .i_cap_value  (i_pwdata[SAMPLE_W-1:0]),
-      .o_cap_req    (o_cap_req),
-      .i_cap_rsp    (i_cap_rsp),
-      .o_ref_written(o_ref_written),
-      .o_data_valid (window_data_valid),
-      .o_data       (window_data)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_access       (access),
+      .i_write        (i_pwrite),
+      .i_refused      (refused),
+      .i_theta        (in_theta && theta_ok),
+      .i_lut          (in_lut && lut_ok),
+      .i_cap          (in_cap),
+      .o_first        (first_access),
+      .o_ready        (ready),
+      .o_theta_read   (start_theta_read),
+      .i_theta_rdata  (i_apb_theta_rdata),
+      .o_lut_read     (start_lut_read),
+      .i_lut_chain    (lut_chain),
+      .i_lut_empty    (window_empty),
+      .i_lut_rd_data  (i_lut_rd_data),
+      .i_slope        (in_slope && slope_ok),
+      .o_slope_read   (o_slope_rd),
+      .i_slope_valid  (slope_valid),
+      .i_slope_rd_data(i_slope_rd_data),
+      .i_cap_mem      (page_mem),
+      .i_cap_addr     ({page_bit, i_paddr[14:6]}),
+      .i_cap_slot     (i_paddr[5:3]),
+      .i_cap_part     (i_paddr[2]),
+      .i_cap_value    (i_pwdata[SAMPLE_W-1:0]),
+      .o_cap_req      (o_cap_req),
+      .i_cap_rsp      (i_cap_rsp),
+      .o_ref_written  (o_ref_written),
+      .o_data_valid   (window_data_valid),
+      .o_data         (window_data)
   );
+
+  always_comb begin
+    slope_valid = 1'b0;
+    for (int c = 0; c < CHAINS; c++) begin
+      if (slope_chain == CHAIN_W'(c)) slope_valid = i_slope_valid[c];
+    end
+  end
+
+  assign o_slope_rd_chain = slope_chain;
+  assign o_slope_rd_node  = i_paddr[7:2];
 
   // read data of registers, taken in the setup phase
   logic [31:0] reg_rdata;
@@ -566,6 +601,7 @@ module ozk_regs
     if (mapped) begin
       if (in_chain_block) refusal_log.chain = block_chain;
       if (in_theta || in_lut) refusal_log.chain = window_chain;
+      if (in_slope) refusal_log.chain = slope_chain;
     end
   end
 
@@ -600,6 +636,9 @@ module ozk_regs
   a_refusal_logged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_pslverr && i_pwrite |-> refusal_log.valid);
+
+  a_slope_read_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slope_rd |-> !i_slope_busy);
 
   a_one_chain_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(chain_write));

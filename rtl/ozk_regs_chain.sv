@@ -24,6 +24,7 @@ module ozk_regs_chain
     input logic i_guard_hit,
     input logic i_timeout_hit,
     input logic i_lut_sat,
+    input logic i_slope_valid,
     input logic i_align_wr,
     input align_t i_align,
     input logic i_nmse_wr,
@@ -177,6 +178,10 @@ module ozk_regs_chain
   assign o_discard = i_write && discard_set;
   assign o_config_clear = i_write && (is_branch || is_map);
 
+  // a counter is cleared by a write with at least one strobed byte
+  logic count_clear;
+  assign count_clear = i_write && |i_strb;
+
   function automatic logic [COUNT_W-1:0] count_next(logic [COUNT_W-1:0] count, logic clear,
                                                     logic event_hit);
     logic [COUNT_W-1:0] base;
@@ -195,9 +200,9 @@ module ozk_regs_chain
       branch_cfg_r <= '0;
       coeff_map_r <= '0;
     end else begin
-      guard_count_r   <= count_next(guard_count_r, i_write && is_guard, i_guard_hit);
-      timeout_count_r <= count_next(timeout_count_r, i_write && is_timeout, i_timeout_hit);
-      lut_sat_count_r <= count_next(lut_sat_count_r, i_write && is_lut_sat, i_lut_sat);
+      guard_count_r   <= count_next(guard_count_r, count_clear && is_guard, i_guard_hit);
+      timeout_count_r <= count_next(timeout_count_r, count_clear && is_timeout, i_timeout_hit);
+      lut_sat_count_r <= count_next(lut_sat_count_r, count_clear && is_lut_sat, i_lut_sat);
 
       if (i_write && is_peak) peak_limit_r <= new_word[MAG_W-1:0];
 
@@ -234,7 +239,8 @@ module ozk_regs_chain
   logic [31:0] status_word;
 
   assign status_word = {
-    10'd0,
+    9'd0,
+    i_slope_valid,
     i_job_owns,
     i_bank_status.hold_enable,
     i_bank_status.hold_valid,

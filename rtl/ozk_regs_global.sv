@@ -36,7 +36,7 @@ module ozk_regs_global
 );
 
   // plain read-write registers
-  localparam int RW_COUNT = 24;
+  localparam int RW_COUNT = 25;
   localparam int RW_IRQ_ENABLE = 0;
   localparam int RW_ILC_CTRL = 1;
   localparam int RW_ILC_STEP = 2;
@@ -61,6 +61,7 @@ module ozk_regs_global
   localparam int RW_AUTO_CTRL = 21;
   localparam int RW_NMSE_ALARM = 22;
   localparam int RW_CAP_SEARCH_WINDOW = 23;
+  localparam int RW_TRACK_AMP_THRESHOLD = 24;
 
   localparam int ILC_CTRL_ALIGN_FIXED = 6;
   localparam int SEARCH_START_LSB = 0;
@@ -92,7 +93,8 @@ module ozk_regs_global
       REG_TIMER_INTERVAL,
       REG_AUTO_CTRL,
       REG_NMSE_ALARM,
-      REG_CAP_SEARCH_WINDOW
+      REG_CAP_SEARCH_WINDOW,
+      REG_TRACK_AMP_THRESHOLD
   };
 
   localparam logic [31:0] RW_MASK[RW_COUNT] = '{
@@ -119,7 +121,8 @@ module ozk_regs_global
       32'hFFFF_FFFF,
       32'h0000_0003 | AUTO_CHAINS_MASK,
       32'hFFFF_FFFF,
-      32'h01FF_03FF
+      32'h01FF_03FF,
+      32'h0000_FFFF
   };
 
   localparam logic [31:0] RW_RESET[RW_COUNT] = '{
@@ -146,7 +149,8 @@ module ozk_regs_global
       32'h00EA_6000,
       AUTO_CHAINS_MASK,
       32'h3C23_D70A,
-      32'h0080_0001
+      32'h0080_0001,
+      32'h0000_0400
   };
 
   localparam int PAGE_FIELD_PAGE = 8;
@@ -222,6 +226,7 @@ module ozk_regs_global
     o_ilc_cfg.init_gain = rw_r[RW_ILC_INIT_GAIN][STEP_W-1:0];
     o_ilc_cfg.amp_threshold = rw_r[RW_ILC_AMP_THRESHOLD][MAG_W-1:0];
     o_ilc_cfg.pa_max = rw_r[RW_ILC_PA_MAX][MAG_W-1:0];
+    o_ilc_cfg.track_threshold = rw_r[RW_TRACK_AMP_THRESHOLD][MAG_W-1:0];
 
     o_cap_cfg.settle = rw_r[RW_CAP_SETTLE][15:0];
     o_cap_cfg.watchdog = rw_r[RW_CAP_WATCHDOG];

@@ -24,6 +24,11 @@ module ozk_regs_window
     input logic i_lut_empty,
     input lut_entry_t [CHAINS-1:0] i_lut_rd_data,
 
+    input logic i_slope,
+    output logic o_slope_read,
+    input logic i_slope_valid,
+    input logic [BIN_SLOPE_W-1:0] i_slope_rd_data,
+
     input cap_mem_e i_cap_mem,
     input logic [CAP_ADDR_W-1:0] i_cap_addr,
     input logic [2:0] i_cap_slot,
@@ -47,12 +52,14 @@ module ozk_regs_window
     WIN_CAP_READ,
     WIN_CAP_DATA,
     WIN_CAP_WRITE,
+    WIN_SLOPE,
     WIN_DONE
   } window_e;
 
   window_e window_r, window_nxt;
   logic [LUT_WAIT_W-1:0] lut_wait_r, lut_wait_nxt;
   logic lut_empty_r;
+  logic slope_valid_r;
   logic cap_write_r;
   logic [OBS_WORD_W-1:0] cap_word_r, cap_word_nxt;
 
@@ -62,8 +69,9 @@ module ozk_regs_window
   assign o_first = i_access && window_r == WIN_IDLE;
   assign o_theta_read = o_first && i_theta && !i_write;
   assign o_lut_read = o_first && i_lut && !i_write;
+  assign o_slope_read = o_first && i_slope && !i_write && !i_refused;
   assign start_cap = o_first && i_cap && !i_refused;
-  assign start_wait = o_theta_read || o_lut_read || start_cap;
+  assign start_wait = o_theta_read || o_lut_read || o_slope_read || start_cap;
   assign o_ready = window_r == WIN_DONE || (window_r == WIN_IDLE && !start_wait);
 
   // sample of a capture word, sign-extended
@@ -110,6 +118,8 @@ module ozk_regs_window
         end else if (o_lut_read) begin
           window_nxt   = WIN_LUT;
           lut_wait_nxt = LUT_WAIT_W'(LUT_RD_LATENCY - 1);
+        end else if (o_slope_read) begin
+          window_nxt = WIN_SLOPE;
         end else if (start_cap) begin
           window_nxt = WIN_CAP_READ;
         end
@@ -129,6 +139,11 @@ module ozk_regs_window
         end else begin
           lut_wait_nxt = lut_wait_r - LUT_WAIT_W'(1);
         end
+      end
+      WIN_SLOPE: begin
+        o_data_valid = 1'b1;
+        o_data = slope_valid_r ? 32'(i_slope_rd_data) : '0;
+        window_nxt = WIN_DONE;
       end
       WIN_CAP_READ: begin
         if (i_cap_rsp.gnt) window_nxt = WIN_CAP_DATA;
@@ -167,8 +182,9 @@ module ozk_regs_window
   always_ff @(posedge i_clk) begin
     cap_word_r <= cap_word_nxt;
     if (o_first) begin
-      cap_write_r <= i_write;
-      lut_empty_r <= i_lut_empty;
+      cap_write_r   <= i_write;
+      lut_empty_r   <= i_lut_empty;
+      slope_valid_r <= i_slope_valid;
     end
   end
 
@@ -190,6 +206,9 @@ module ozk_regs_window
 
   a_theta_read_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_theta_read |=> !o_ready ##1 o_ready);
+
+  a_slope_read_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slope_read |=> !o_ready ##1 o_ready);
 
   a_lut_wait_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

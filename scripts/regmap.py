@@ -37,16 +37,18 @@ reg(G,0x030,"ILC_CTRL","ILC control, latched at job start.",[
  (6,6,"ALIGN_FIXED","RW","0","1 makes IDENTIFY use the programmed CH_ALIGN_* values, 0 makes it estimate the alignment."),
  (10,8,"LOG2_L","RW","4","Repetitions averaged per capture, L = 2^LOG2_L, 0 to 6."),
  (15,12,"LOG2_N","RW","13","Capture length, N = 2^LOG2_N samples, 10 to 13.")])
-reg(G,0x034,"ILC_STEP","Learning step of the linear law.",[
- (15,0,"STEP","RW","0x2000","Step beta of the instantaneous-gain law, unsigned Q3.13.")])
+reg(G,0x034,"ILC_STEP","Learning step of the instantaneous-gain law.",[
+ (15,0,"STEP","RW","0x2000","Step beta of the instantaneous-gain law, unsigned Q3.13 (1.0 is 0x2000). The linear-law step gamma is the chain's CH_ALIGN_STEP.")])
 reg(G,0x038,"ILC_RHO","Divergence factor.",[
- (15,0,"RHO","RW","0x1000","Divergence factor rho, unsigned Q4.12.")])
+ (15,0,"RHO","RW","0x1000","Divergence factor rho, unsigned Q4.12 (1.0 is 0x1000).")])
 reg(G,0x03C,"ILC_INIT_GAIN","Initial input scale.",[
- (15,0,"INIT_GAIN","RW","0x2000","1/gavg for u1 = yd/gavg, unsigned Q3.13.")])
-reg(G,0x040,"ILC_AMP_THRESHOLD","Amplitude threshold of the gain law and of Small-cell tracking.",[
- (15,0,"THRESHOLD","RW","0x0400","Magnitude, LSB of a sample.")])
+ (15,0,"INIT_GAIN","RW","0x2000","1/gavg for u1 = yd/gavg, unsigned Q3.13 (1.0 is 0x2000).")])
+reg(G,0x040,"ILC_AMP_THRESHOLD","Amplitude threshold of the gain law and of the loop gain extremes.",[
+ (15,0,"THRESHOLD","RW","0x0400","Magnitude, LSB of a sample. The gain law falls back to the linear law below it, and the gain extremes leave out samples below it.")])
 reg(G,0x044,"ILC_PA_MAX","Largest PA input magnitude played.",[
  (15,0,"PA_MAX","RW","0x7FFF","Magnitude, LSB of a sample.")])
+reg(G,0x04C,"TRACK_AMP_THRESHOLD","Amplitude threshold of Small-cell tracking, no effect in the Macro build.",[
+ (15,0,"THRESHOLD","RW","0x0400","Magnitude, LSB of a sample. Samples below it are left out of the tracking update.")])
 reg(G,0x050,"CAP_CTRL","Observation control.",[
  (1,0,"ORX_SELECT","RW","0","Chain driven on o_orx_sel while no job steers the ORx.")])
 reg(G,0x054,"CAP_SETTLE","ORx settle time after steering.",[
@@ -103,8 +105,8 @@ reg(G,0x0A4,"LOG_DATA","Oldest error log entry. A read removes it.",[
 
 C = []
 reg(C,0x00,"CH_CTRL","Chain control.",[
- (0,0,"DPD_EN","RW","0","1 enables DPD onto the most recently committed bank, 0 selects bypass."),
- (1,1,"DISCARD","WO","0","1 empties the shadow bank and clears its owner.")])
+ (0,0,"DPD_EN","RW","0","1 enables DPD onto the most recently committed bank, 0 selects bypass. Reads the selection the chain settles on."),
+ (1,1,"DISCARD","WO","0","1 empties the shadow bank and clears its owner and theta-valid flag. Reads 0.")])
 reg(C,0x04,"CH_STATUS","Chain status.",[
  (1,0,"LIVE","RO","0","Live selection (sel_e): 0 bypass, 1 bank 0, 2 bank 1."),
  (3,2,"SELECTION","RO","0","Selection of the pair at the actuator input stage (sel_e)."),
@@ -120,15 +122,16 @@ reg(C,0x04,"CH_STATUS","Chain status.",[
  (18,18,"THETA_VALID1","RO","0","Bank 1 LUT was built from its theta."),
  (19,19,"HOLD","RO","0","An enable or disable is held."),
  (20,20,"HOLD_ENABLE","RO","0","Value of the held enable or disable."),
- (21,21,"JOB","RO","0","A job owns the chain.")])
+ (21,21,"JOB","RO","0","A job owns the chain."),
+ (22,22,"SLOPE_VALID","RO","0","The slope table of the chain is valid (Small-cell build, 0 in the Macro build).")])
 reg(C,0x08,"CH_PEAK_LIMIT","Peak limit.",[
  (15,0,"LIMIT","RW","0x7FFF","Output magnitude limit, LSB of a sample.")])
 reg(C,0x0C,"CH_GUARD_COUNT","Pairs clipped by the guard stage.",[
- (31,0,"COUNT","WC","0","Saturating count.")])
+ (31,0,"COUNT","WC","0","Valid pairs clipped by the guard stage, saturating.")])
 reg(C,0x10,"CH_TIMEOUT_COUNT","Changes applied after the strobe timeout.",[
- (31,0,"COUNT","WC","0","Saturating count.")])
+ (31,0,"COUNT","WC","0","Selection changes applied on the strobe timeout, saturating.")])
 reg(C,0x14,"CH_LUT_SAT_COUNT","LUT entries saturated by the LUT generator or bin fitter.",[
- (31,0,"COUNT","WC","0","Saturating count.")])
+ (31,0,"COUNT","WC","0","LUT entries saturated by the LUT generator or nodes saturated by the bin fitter, saturating.")])
 reg(C,0x20,"CH_ALIGN_DELAY","Integer loop delay.",[
  (9,0,"DELAY","RW","0","Delay in samples."),
  (31,31,"KNOWN","RW","0","Alignment is known. IDENTIFY measures it unless ILC_CTRL.ALIGN_FIXED is set.")])
@@ -139,7 +142,7 @@ reg(C,0x28,"CH_ALIGN_GAIN_I","Observation gain, real part.",[
 reg(C,0x2C,"CH_ALIGN_GAIN_Q","Observation gain, imaginary part.",[
  (23,0,"GAIN_Q","RW","0","Signed, in the observation unit format.")])
 reg(C,0x30,"CH_ALIGN_STEP","Learning step measured for the chain.",[
- (15,0,"STEP","RW","0","Linear-law step gamma, unsigned Q3.13.")])
+ (15,0,"STEP","RW","0","Linear-law step gamma, unsigned Q3.13, as ILC_STEP.")])
 reg(C,0x40,"CH_NMSE_LIVE_ERR","Error norm of the live set.",[(31,0,"NORM","RO","0","FP32.")])
 reg(C,0x44,"CH_NMSE_LIVE_REF","Reference norm of the live set.",[(31,0,"NORM","RO","0","FP32.")])
 reg(C,0x48,"CH_NMSE_CAND_ERR","Error norm of the candidate.",[(31,0,"NORM","RO","0","FP32.")])

@@ -31,6 +31,7 @@
 #define OZK_REG_ILC_INIT_GAIN                    0x003Cu
 #define OZK_REG_ILC_AMP_THRESHOLD                0x0040u
 #define OZK_REG_ILC_PA_MAX                       0x0044u
+#define OZK_REG_TRACK_AMP_THRESHOLD              0x004Cu
 #define OZK_REG_CAP_CTRL                         0x0050u
 #define OZK_REG_CAP_SETTLE                       0x0054u
 #define OZK_REG_CAP_WATCHDOG                     0x0058u
@@ -134,6 +135,10 @@
 /* ILC_PA_MAX */
 #define OZK_ILC_PA_MAX_PA_MAX_SHIFT              0u
 #define OZK_ILC_PA_MAX_PA_MAX_MASK               0x0000FFFFu
+
+/* TRACK_AMP_THRESHOLD */
+#define OZK_TRACK_AMP_THRESHOLD_THRESHOLD_SHIFT  0u
+#define OZK_TRACK_AMP_THRESHOLD_THRESHOLD_MASK   0x0000FFFFu
 
 /* CAP_CTRL */
 #define OZK_CAP_CTRL_ORX_SELECT_SHIFT            0u
@@ -262,6 +267,8 @@
 #define OZK_CH_STATUS_HOLD_ENABLE_MASK           0x00100000u
 #define OZK_CH_STATUS_JOB_SHIFT                  21u
 #define OZK_CH_STATUS_JOB_MASK                   0x00200000u
+#define OZK_CH_STATUS_SLOPE_VALID_SHIFT          22u
+#define OZK_CH_STATUS_SLOPE_VALID_MASK           0x00400000u
 
 /* CH_PEAK_LIMIT */
 #define OZK_CH_PEAK_LIMIT_LIMIT_SHIFT            0u
@@ -308,6 +315,9 @@
 /* windows */
 #define OZK_WIN_THETA_BASE                       0x1000u
 #define OZK_WIN_THETA(c, bank, k, imag)          (0x1000u + 0x200u * (unsigned)(c) + 0x100u * (unsigned)(bank) + 8u * (unsigned)(k) + 4u * (unsigned)(imag))
+#define OZK_WIN_SLOPE_BASE                       0x2000u
+#define OZK_WIN_SLOPE(c, node)                   (0x2000u + 0x100u * (unsigned)(c) + 4u * (unsigned)(node))
+#define OZK_SLOPE_MASK                           0x0000FFFFu
 #define OZK_WIN_LUT_BASE                         0x4000u
 #define OZK_WIN_LUT(c, branch, node)             (0x4000u + 0x1000u * (unsigned)(c) + 0x100u * (unsigned)(branch) + 4u * (unsigned)(node))
 #define OZK_LUT_I_SHIFT                          16u

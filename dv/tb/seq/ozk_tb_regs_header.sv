@@ -47,6 +47,7 @@ module ozk_tb_regs_header
     expect_value("OZK_REG_ILC_INIT_GAIN", REG_ILC_INIT_GAIN);
     expect_value("OZK_REG_ILC_AMP_THRESHOLD", REG_ILC_AMP_THRESHOLD);
     expect_value("OZK_REG_ILC_PA_MAX", REG_ILC_PA_MAX);
+    expect_value("OZK_REG_TRACK_AMP_THRESHOLD", REG_TRACK_AMP_THRESHOLD);
     expect_value("OZK_REG_CAP_CTRL", REG_CAP_CTRL);
     expect_value("OZK_REG_CAP_SETTLE", REG_CAP_SETTLE);
     expect_value("OZK_REG_CAP_WATCHDOG", REG_CAP_WATCHDOG);
@@ -96,6 +97,9 @@ module ozk_tb_regs_header
     // windows, identity and builds
     expect_value("OZK_WIN_THETA_BASE", WIN_THETA_BASE);
     expect_value("OZK_WIN_LUT_BASE", WIN_LUT_BASE);
+    expect_value("OZK_WIN_SLOPE_BASE", WIN_SLOPE_BASE);
+    expect_value("OZK_WIN_SLOPE(1, 3)", WIN_SLOPE_BASE + 16'h0100 + 16'd12);
+    expect_value("OZK_SLOPE_MASK", (longint'(1) << BIN_SLOPE_W) - 1);
     expect_value("OZK_WIN_CAP_BASE", WIN_CAP_BASE);
     expect_value("OZK_ID_VALUE", ID_VALUE);
     expect_value("OZK_MACRO_CHAINS", MACRO_CHAINS);
