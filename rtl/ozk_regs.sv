@@ -455,6 +455,11 @@ module ozk_regs
   assign o_slope_rd_chain = slope_chain;
   assign o_slope_rd_node  = i_paddr[7:2];
 
+  // A command reaches the sequencer one clock after its write, so BUSY also
+  // covers that clock to keep a poll right behind the write from reading idle.
+  logic status_busy;
+  assign status_busy = i_job_status.busy || (job_cmd_r.valid && job_cmd_r.job != JOB_ABORT);
+
   // read data of registers, taken in the setup phase
   logic [31:0] reg_rdata;
 
@@ -477,7 +482,7 @@ module ozk_regs
           1'b0,
           i_job_status.job,
           3'd0,
-          i_job_status.busy
+          status_busy
         };
       end
       if (is_job_clocks) reg_rdata = i_job_status.clocks;

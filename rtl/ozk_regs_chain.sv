@@ -176,7 +176,7 @@ module ozk_regs_chain
   assign o_enable_wr = i_write && is_ctrl && i_strb[0];
   assign o_enable_value = i_wdata[CTRL_DPD_EN];
   assign o_discard = i_write && discard_set;
-  assign o_config_clear = i_write && (is_branch || is_map);
+  assign o_config_clear = i_write && (is_branch || is_map) && |i_strb;
 
   // a counter is cleared by a write with at least one strobed byte
   logic count_clear;
