@@ -15,5 +15,6 @@ test-$(1): $(TOP_TB_SMALL) $(IDENTIFY_INPUTS)
 endef
 
 $(eval $(call small_identify_rule,small_identify,700000))
+$(eval $(call small_identify_rule,small_slope,900000))
 $(eval $(call small_identify_rule,small_swaps,900000))
 $(eval $(call small_identify_rule,small_track,1100000))

@@ -221,6 +221,66 @@ def score_track(run, trace, tracks):
     return "; ".join(figures)
 
 
+def read_slope(run, name):
+    table = [None] * LUT_NODES
+    for line in open(run.path(name)):
+        node, value = (int(v) for v in line.split())
+        table[node] = value
+    if any(value is None for value in table):
+        raise ValueError(f"{name} does not hold all {LUT_NODES} slope entries")
+    return table
+
+
+def score_slope(run, trace):
+    figures = []
+    run.check(run.value("result", int) == ERR_NONE, f"IDENTIFY ended with code {run.value('result')}")
+    lut = read_lut(run, "lut_identify.txt")
+    seen = read_slope(run, "slope_identify.txt")
+    _, result = identify_model(run)
+    if run.check(result is not None, "the model fit has no filled node"):
+        expected, slope, _, _ = result
+        wrong = lut_errors(lut, expected)
+        run.check(not wrong, f"{len(wrong)} of 64 LUT entries differ from the model's bin fit, nodes {wrong[:8]}")
+        wrong = [n for n in range(LUT_NODES) if seen[n] != slope[n]]
+        run.check(not wrong, f"{len(wrong)} of 64 slope entries differ from the model's fit, nodes {wrong[:8]}")
+        for n in wrong[:4]:
+            print(f"slope node {n}: read {seen[n]}, model {slope[n]}")
+        figures.append(f"slope table {64 - len(wrong)} of 64 equal to the model's fit")
+    from_lut = bin_fit.slope_table(lut)
+    wrong = [n for n in range(LUT_NODES) if seen[n] != from_lut[n]]
+    run.check(not wrong, f"{len(wrong)} of 64 slope entries differ from the slope of the read LUT")
+    after = read_slope(run, "slope_track.txt")
+    run.check(after == seen, "the slope table changed during TRACK")
+
+    served, refused = (int(v) for v in run.value("slope_reads").split())
+    figures.append(f"{served} window reads served and {refused} refused during TRACK")
+
+    code = run.value("track1_result", int)
+    run.check(code in (ERR_NONE, ERR_NOT_BETTER), f"TRACK ended with code {code}")
+    threshold = run.value("track_threshold", int)
+    ilc_threshold = run.value("ilc_threshold", int)
+    run.check(threshold != ilc_threshold, "the test needs two different thresholds")
+    mu = int(round(run.value("mu", float) * MU_ONE))
+    candidate = read_lut(run, "track1_lut.txt")
+    play0 = common.read_samples(run.path("track1_play0.txt"))
+    x, offset, coherence = live_x(run, trace, play0)
+    run.check(coherence >= X_COHERENCE_MIN, f"x found at rotation {offset} with a coherence of only {coherence:.2f}")
+    model = bin_fit.track(bin_fit.node_sums(int_pairs(x), int_pairs(play0), threshold), lut, from_lut, mu)
+    other = bin_fit.track(bin_fit.node_sums(int_pairs(x), int_pairs(play0), ilc_threshold), lut, from_lut, mu)
+    if run.check(model is not None and other is not None, "no node passes the fill limit in the model"):
+        wrong = lut_errors(candidate, model[0])
+        apart = lut_errors(model[0], other[0])
+        run.check(not wrong, f"{len(wrong)} of 64 candidate entries differ from the model at TRACK_AMP_THRESHOLD "
+                  f"{threshold}, nodes {wrong[:8]}")
+        for node in wrong[:4]:
+            print(f"node {node}: read {candidate[node]}, model {model[0][node]}, at the ILC threshold {other[0][node]}")
+        run.check(len(apart) > 0, f"thresholds {threshold} and {ilc_threshold} give the same candidate, "
+                  "so the test cannot tell them apart")
+        figures.append(f"TRACK code {code}, candidate {64 - len(wrong)} of 64 equal to the model at threshold "
+                       f"{threshold}, {len(apart)} nodes differ at the ILC threshold {ilc_threshold}")
+    return "; ".join(figures)
+
+
 def classify(trace, rows, choices):
     """Per output row: the one choice that matches the pair, '=' for several, 'M' for a lane mix, 'U' else."""
     labels = []
@@ -342,6 +402,7 @@ def main():
         "small_identify": lambda run: score_identify(run, common.read_trace(run)),
         "small_track": lambda run: score_track(run, common.read_trace(run), 3),
         "small_swaps": lambda run: score_swaps(run, common.read_trace(run)),
+        "small_slope": lambda run: score_slope(run, common.read_trace(run)),
     })
 
 

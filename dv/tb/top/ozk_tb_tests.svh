@@ -21,6 +21,9 @@
 `include "ozk_tb_test_small_identify.svh"
 `OZK_TB_TEST("small_identify", test_small_identify())
 
+`include "ozk_tb_test_small_slope.svh"
+`OZK_TB_TEST("small_slope", test_small_slope())
+
 `include "ozk_tb_test_small_swaps.svh"
 `OZK_TB_TEST("small_swaps", test_small_swaps())
 
