@@ -496,9 +496,9 @@ not been timed yet.
      - present
    * - ``regs``
      - ``ozk_regs``
-     - 32,319
-     - +936.2 ps
-     - ``i_paddr`` to ``o_apb_lut_wr``, without a register
+     - 32,725
+     - +1,003.9 ps
+     - ``i_paddr`` to ``o_apb_theta_req``, without a register
      - present
    * - ``bin_fit``
      - ``ozk_bin_fit``
