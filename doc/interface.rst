@@ -180,6 +180,22 @@ Shadow writes go only to a bank that no pair in flight uses. A write is
 refused while a change is armed, while a trial runs, and for
 ``ACT_LATENCY + 4`` clocks after a flip.
 
+Register interface
+------------------
+
+The APB4 port reaches the registers and the memory windows listed in the
+register description, which also gives the wait states of every access, the
+effect of ``PSTRB``, the writes that are refused with ``PSLVERR`` and their
+error codes, and the outcome of requests that meet on one register or store.
+A register answers without wait states, and a window access completes within
+the bound given there. A transfer to an unmapped address answers ``PSLVERR``. A
+refused write changes nothing and is logged in the error log.
+
+``o_irq`` is a level output, high while a bit of ``IRQ_STATUS`` is set and
+enabled in ``IRQ_ENABLE``. Its four sources are the end of a job without
+error, the end of a job with an error, an NMSE alarm of MONITOR and an
+overflow of the error log.
+
 Jobs
 ----
 
@@ -202,7 +218,9 @@ Small-cell build the fit of IDENTIFY and TRACK is made by the bin fitter in
 place of the correlator, solver and LUT generator, and it shows only the
 phase FIT. ``SOLVER_*`` other than ``TRACK_MU`` and the coefficient map have
 no effect there. The slope table that the TRACK update needs is written by
-the fit of IDENTIFY. Unlike a solve or LUT build, the bin fitter is stopped
+the fit of IDENTIFY and can be read through the slope window. The TRACK
+update leaves out samples below ``TRACK_AMP_THRESHOLD``, which has no effect
+in the Macro build. Unlike a solve or LUT build, the bin fitter is stopped
 by an ABORT or a failure at once and is idle within 60 clocks. A TRACK of a
 chain whose table is not valid, because an IDENTIFY ended while its fit wrote
 the table, ends with ``ERR_NO_ALIGNMENT`` in phase FIT.

@@ -3,52 +3,119 @@ Registers
 
 Ozark-DPD is controlled through an APB4 slave with 32-bit data and a 16-bit
 byte address. The block decodes address bits 15 to 2 and ignores bits 1
-and 0. Registers answer without wait states and honour ``PSTRB`` byte by byte.
-Three windows reach the block's memories with a bounded number of wait
-states: the coefficient sets (theta), the shadow LUTs, and the capture memory.
-The interrupt ``o_irq`` is a level output, high while any bit of
-``IRQ_STATUS`` that is also set in ``IRQ_ENABLE`` is set.
+and 0 and ``PPROT``. Registers answer without wait states. Four windows reach
+the memories of the block with a bounded number of wait states: the
+coefficient sets (theta), the shadow LUTs, the slope tables of the
+Small-cell build and the capture memory. The interrupt ``o_irq`` is a level
+output, high while any bit of ``IRQ_STATUS`` that is also set in
+``IRQ_ENABLE`` is set.
 
-==================  =========================  ======================================
+==================  =========================  ==========================================
 Address range       Contents                   Mapped part
-==================  =========================  ======================================
+==================  =========================  ==========================================
 0x0000 to 0x00FF    global registers           the offsets listed below
 0x0100 to 0x04FF    chain registers            chain ``c`` at ``0x0100 + 0x0100*c``,
                                                ``c`` below CHAINS
 0x1000 to 0x17FF    theta window               chains below CHAINS
+0x2000 to 0x23FF    slope window               Small-cell build only, chains below CHAINS
 0x4000 to 0x7FFF    shadow LUT window          chains below CHAINS, branches below
                                                BRANCHES
 0x8000 to 0xFFFF    capture window             all
-==================  =========================  ======================================
+==================  =========================  ==========================================
 
 Every other address is unmapped. Register offsets, field positions and masks
 for both builds are given in the C header ``sw/ozk_dpd_regs.h``.
 
-Access types
-------------
+Transfers
+---------
+
+A transfer takes the usual APB4 setup clock and at least one access clock.
+A register read returns the value the register held in the setup clock. A
+write takes effect at the end of the access clock in which ``PREADY`` is
+high, so the new value is seen by the units and by the next read from the
+following clock on. A write answered with ``PSLVERR`` changes nothing.
+Reads ignore ``PSTRB``.
+
+``PREADY`` is low in every clock in which ``i_rst_n`` is low. The first
+transfer after reset may start with its setup clock on the first clock in
+which ``i_rst_n`` is high. A transfer that is in progress when the reset is
+asserted is lost, and the master must start it again with a setup clock.
+
+=====================  =====================================================
+Access                 Wait states
+=====================  =====================================================
+register               0
+refused transfer       0
+theta write            0
+theta read             2
+LUT write              0
+LUT read               2
+slope read             2
+capture read           grant wait + CAP_RD_LATENCY + 2, at most 14
+capture write (REF)    2 grant waits + CAP_RD_LATENCY + 3, at most 25
+=====================  =====================================================
+
+``CAP_RD_LATENCY`` is 2. The capture request is raised on the clock after
+the first access clock. The grant wait counts the clocks from the request to
+its grant, so it is 0 when the request is granted at once. The capture
+memory grants a background client within 11 clocks of its request, so a
+grant wait is at most 10. The theta, LUT and slope windows have fixed wait
+states because the register block has priority on their ports.
+
+Access types and byte strobes
+-----------------------------
 
 ======  ========================================================================
 Access  Behaviour
 ======  ========================================================================
 RW      Read and write. Only the strobed bytes change.
-RO      Read only. A write is refused.
-W1C     Reads the status. Writing 1 to a strobed bit clears it.
+RO      Read only. A write is refused with ``ERR_REFUSED_WRITE``, whatever its
+        strobes.
+W1C     Reads the status. Writing 1 to a bit of a strobed byte clears it.
 WO      A write acts on the fields of the strobed bytes. Reads return zero.
-WC      Read-only counter. Any write clears it.
+WC      Read-only counter. A write with at least one byte strobed clears it.
 ======  ========================================================================
 
-Bits not listed in a register read zero and are ignored on write. A field
-whose byte is not strobed keeps its value, and a write action tied to a field
-(a command, an enable, a discard) happens only when its byte is strobed. The
-reset column gives the value after reset, where "build" means the build
-parameter.
+Bits not listed in a register are reserved. They read zero and are ignored
+on write. The reset column gives the value after reset, where "build" means
+the build parameter.
+
+``PSTRB`` is honoured by every register as follows. A write with
+``PSTRB`` = 0 changes nothing. It is checked like any other write to the
+same address, so it is refused where that write would be (a read-only
+register, ``JOB_CMD``, a window, or a chain register that is closed at the
+time).
+
+===============================  ===============================================
+Register or window               Effect of a partial write
+===============================  ===============================================
+RW registers                     The strobed bytes are merged into the register.
+                                 A range check (listed with the register) is
+                                 applied to the merged value.
+``IRQ_STATUS``                   Bits 3 to 0 clear only with byte 0 strobed.
+``LOG_STATUS``                   ``OVERFLOW`` clears only with byte 1 strobed.
+``JOB_CMD``                      Bytes not strobed are taken as zero. Without
+                                 byte 0 the job code is 0 and the write is
+                                 refused. ``USE_REF`` and ``SLOT_START`` are 0
+                                 unless byte 1 is strobed.
+``CH_CTRL``                      ``DPD_EN`` and ``DISCARD`` act only with byte 0
+                                 strobed. Without it the write does nothing.
+WC counters                      Cleared by any write with at least one strobed
+                                 byte.
+theta, LUT and capture windows   A write must strobe all four bytes, otherwise
+                                 it is refused with ``ERR_REFUSED_WRITE``.
+slope window                     Every write is refused.
+===============================  ===============================================
 
 Global registers
 ----------------
 
+Identification and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
 .. list-table::
    :header-rows: 1
-   :widths: 10 20 8 16 7 12 40
+   :widths: 9 20 7 15 7 11 41
 
    * - Offset
      - Register
@@ -127,6 +194,21 @@ Global registers
      - RW
      - 0
      - o_irq is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set.
+
+Jobs
+~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 20 7 15 7 11 41
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
    * - 0x0020
      - JOB_CMD
      - 2:0
@@ -154,7 +236,7 @@ Global registers
      - SLOT_START
      - WO
      - 0
-     - The job's own capture of REF starts at the next valid pair with a slot strobe.
+     - The job's own capture of REF starts at the next valid pair with a slot strobe instead of the next valid pair.
    * - 0x0024
      - JOB_STATUS
      - 0
@@ -204,6 +286,46 @@ Global registers
      - RO
      - 0
      - Clock count.
+
+A write of ``JOB_CMD`` passes the command to the sequencer on the clock after
+the access. ``JOB`` must be a listed code and ``CHAIN`` must be below CHAINS,
+otherwise the write is refused with ``ERR_REFUSED_WRITE``. A command other
+than ABORT while ``JOB_STATUS.BUSY`` is set is refused with ``ERR_BUSY``. The
+sequencer itself refuses a job that its own state does not allow (for
+example TRACK while the live bank's theta-valid flag is clear, or IDENTIFY
+with ``USE_REF`` and no REF loaded for the chain). Such a write is accepted
+on the bus, and the job ends at once with ``JOB_ERROR`` and one log entry.
+The start checks are listed in the sequencer description.
+
+``JOB_STATUS.BUSY`` reads 1 from the first clock after an accepted ``JOB_CMD``
+write other than ABORT, so a read that follows the write directly already
+shows the job. It reads 0 again when the job has ended, at the time given with
+the ABORT bound in the interface specification. ``RESULT`` is cleared when a
+job starts and holds the code of the last job that ended. ``JOB_CLOCKS``
+counts from the clock the command reaches the sequencer to the clock before
+the job interrupt is raised, and holds that length until the next job starts.
+
+REF_CAPTURE, and IDENTIFY or VERIFY without ``USE_REF``, capture the chain
+input into REF from the next valid pair after the capture starts. With
+``SLOT_START`` set the capture starts instead at the next valid pair that
+carries ``i_tx_slot``, so REF sample 0 is the first sample of a slot. A
+chain whose slot strobes have stopped then fails the capture on
+``CAP_WATCHDOG``. The bit has no effect on live and averaged captures.
+
+Identification and tracking settings
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 20 7 15 7 11 41
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
    * - 0x0030
      - ILC_CTRL
      - 3:0
@@ -252,8 +374,7 @@ Global registers
      - STEP
      - RW
      - 0x2000
-     - Step beta of the instantaneous-gain law, unsigned Q3.13 (1.0 is 0x2000). The
-       linear-law step gamma is the chain's ``CH_ALIGN_STEP``.
+     - Step beta of the instantaneous-gain law, unsigned Q3.13 (1.0 is 0x2000). The linear-law step gamma is the chain's CH_ALIGN_STEP.
    * - 0x0038
      - ILC_RHO
      - 15:0
@@ -274,7 +395,7 @@ Global registers
      - THRESHOLD
      - RW
      - 0x0400
-     - Magnitude, LSB of a sample.
+     - Magnitude, LSB of a sample. The gain law falls back to the linear law below it, and the gain extremes leave out samples below it.
    * - 0x0044
      - ILC_PA_MAX
      - 15:0
@@ -282,6 +403,37 @@ Global registers
      - RW
      - 0x7FFF
      - Magnitude, LSB of a sample.
+   * - 0x004C
+     - TRACK_AMP_THRESHOLD
+     - 15:0
+     - THRESHOLD
+     - RW
+     - 0x0400
+     - Magnitude, LSB of a sample. Samples below it are left out of the tracking update.
+
+An ``ILC_CTRL`` write is refused when the merged value has ``ITERATIONS`` of
+0, ``LOG2_L`` above 6 or ``LOG2_N`` outside 10 to 13, and the register keeps
+its value.
+
+``ILC_AMP_THRESHOLD`` serves the ILC engine and the gain extremes of the
+alignment estimate. ``TRACK_AMP_THRESHOLD`` serves only the bin fitter of the
+Small-cell build, which leaves every sample of a TRACK whose magnitude lies
+below it out of the node sums. Both reset to 0x0400 (1/32 of full scale).
+
+Observation
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 20 7 15 7 11 41
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
    * - 0x0050
      - CAP_CTRL
      - 1:0
@@ -352,6 +504,67 @@ Global registers
      - RW
      - 128
      - Number of lags searched, 1 to 256.
+   * - 0x0098
+     - CAP_REJECTS
+     - 7:0
+     - OVERRANGE
+     - RO
+     - 0
+     - Repetitions with an ORx sample flagged overrange.
+   * -
+     -
+     - 15:8
+     - GAP
+     - RO
+     - 0
+     - Repetitions with a gap in ORx valid.
+   * -
+     -
+     - 23:16
+     - BLANKING
+     - RO
+     - 0
+     - Repetitions with a 256-sample block below CAP_BLANK_THRESHOLD.
+   * -
+     -
+     - 31:24
+     - SLIP
+     - RO
+     - 0
+     - Repetitions rejected as a delay slip.
+
+A ``CAP_CTRL`` write with ``ORX_SELECT`` not below CHAINS, a
+``CAP_WINDOW_PAGE`` write with ``MEM`` above 4, and a ``CAP_SEARCH_WINDOW``
+write with ``LAGS`` of 0 or above 256 are refused, and the register keeps its
+value.
+
+``CAP_CTRL.ORX_SELECT`` drives ``o_orx_sel`` while no job steers the
+observation receiver. A running job that observes a chain steers it to that
+chain and hands it back to ``ORX_SELECT`` when it ends. The field itself is
+never changed by a job.
+
+An IDENTIFY with ``ILC_CTRL.ALIGN_FIXED`` clear estimates the alignment on its
+first averaged capture. The delay search covers the lags ``START`` to
+``START + LAGS - 1`` of ``CAP_SEARCH_WINDOW``, and the result is written into
+the ``CH_ALIGN_*`` registers of the chain (with ``CH_ALIGN_STEP`` as well when
+``ILC_CTRL.AUTO_STEP`` is set). A failed estimate clears
+``CH_ALIGN_DELAY.KNOWN``. With ``ALIGN_FIXED`` set, IDENTIFY uses the values
+written by software, as TRACK, MONITOR and VERIFY always do.
+
+Fit and decision
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 20 7 15 7 11 41
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
    * - 0x0070
      - SOLVER_LOADING
      - 31:0
@@ -387,6 +600,46 @@ Global registers
      - RW
      - 0x1425
      - M = 10^(margin/10) as unsigned Q4.12 (0x1425 is 1 dB). A candidate commits when NMSE_cand x M <= NMSE_live.
+   * - 0x0090
+     - NMSE_ALARM
+     - 31:0
+     - THRESHOLD
+     - RW
+     - 0x3C23D70A
+     - FP32 ratio, default 0.01 (-20 dB).
+   * - 0x009C
+     - CORR_SAT_COUNT
+     - 15:0
+     - COUNT
+     - RO
+     - 0
+     - Saturating count, stops at 65535. Reads zero in the Small-cell build.
+
+``MARGIN`` is used by cross-multiplying the norms. A candidate is committed
+when ``CAND_ERR x LIVE_REF x M <= LIVE_ERR x CAND_REF``, with the norms of the
+verification and baseline captures.
+
+``CORR_SAT_COUNT`` shows the correlator's count of samples in which at least
+one column value saturated. It covers the last correlator run of IDENTIFY or
+TRACK, whichever chain that was, is cleared when the next run starts and stops
+at 65535. A nonzero count means that a basis column clipped, so the Gram
+matrix of that run is distorted. In the Small-cell build the ``SOLVER_*``
+registers have no effect and ``CORR_SAT_COUNT`` reads zero.
+
+Swaps and automatic jobs
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 20 7 15 7 11 41
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
    * - 0x0084
      - STROBE_TIMEOUT
      - 31:0
@@ -422,48 +675,25 @@ Global registers
      - RW
      - all
      - Chains visited in turn. Bits of absent chains read zero.
-   * - 0x0090
-     - NMSE_ALARM
-     - 31:0
-     - THRESHOLD
-     - RW
-     - 0x3C23D70A
-     - FP32 ratio, default 0.01 (-20 dB).
-   * - 0x0098
-     - CAP_REJECTS
-     - 7:0
-     - OVERRANGE
-     - RO
-     - 0
-     - Repetitions with an ORx sample flagged overrange.
-   * -
-     -
-     - 15:8
-     - GAP
-     - RO
-     - 0
-     - Repetitions with a gap in ORx valid.
-   * -
-     -
-     - 23:16
-     - BLANKING
-     - RO
-     - 0
-     - Repetitions with a 256-sample block below ``CAP_BLANK_THRESHOLD``.
-   * -
-     -
-     - 31:24
-     - SLIP
-     - RO
-     - 0
-     - Repetitions rejected as a delay slip.
-   * - 0x009C
-     - CORR_SAT_COUNT
-     - 15:0
-     - COUNT
-     - RO
-     - 0
-     - Samples of the last correlator run with a saturated column.
+
+``STROBE_TIMEOUT`` is read by every actuator directly and is not latched by
+jobs, so a write applies to the next arm of any chain. The automatic visits
+are described in the sequencer description.
+
+Error log
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 20 7 15 7 11 41
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
    * - 0x00A0
      - LOG_STATUS
      - 4:0
@@ -507,61 +737,15 @@ Global registers
      - 0
      - 1 when an entry was returned, 0 when the log was empty.
 
-Register notes
+Job parameters
 ~~~~~~~~~~~~~~
 
-The job parameters (``ILC_*``, ``CAP_SETTLE`` to ``CAP_SLIP_COHERENCE``,
-``SOLVER_*``, ``TRACK_MU``, ``MARGIN``, ``NMSE_ALARM``) and the chain's
-alignment and coefficient map are latched by each unit when a job starts. A
-write during a job is accepted and takes effect at the next job.
-
-A write to ``JOB_CMD`` passes the command to the sequencer on the clock after
-the access. ``JOB`` must be a listed code and ``CHAIN`` must be below CHAINS,
-otherwise the write is refused. The sequencer itself refuses a job that its
-own state does not allow (for example TRACK while the live bank's
-theta-valid flag is clear, or IDENTIFY with ``USE_REF`` and no REF loaded for
-the chain) and reports it as a job error with its code in the log.
-
-REF_CAPTURE, and IDENTIFY or VERIFY without ``USE_REF``, capture the chain
-input into REF from the next valid pair after the capture starts. With
-``SLOT_START`` set the capture starts instead at the next valid pair that
-carries ``i_tx_slot``, so REF sample 0 is the first sample of a slot. A
-chain whose slot strobes have stopped then fails the capture on
-``CAP_WATCHDOG``. The bit has no effect on live and averaged captures.
-
-An ``ILC_CTRL`` write outside the listed ranges is refused and the register
-keeps its value. So is a ``CAP_CTRL`` write with ``ORX_SELECT`` not below
-CHAINS, a ``CAP_WINDOW_PAGE`` write with ``MEM`` above 4, and a
-``CAP_SEARCH_WINDOW`` write with ``LAGS`` of 0 or above 256.
-
-An IDENTIFY with ``ILC_CTRL.ALIGN_FIXED`` clear estimates the alignment on its
-first averaged capture. The delay search covers the lags ``START`` to
-``START + LAGS - 1`` of ``CAP_SEARCH_WINDOW``, and the result is written into
-the ``CH_ALIGN_*`` registers of the chain (with ``CH_ALIGN_STEP`` as well when
-``ILC_CTRL.AUTO_STEP`` is set). A failed estimate clears
-``CH_ALIGN_DELAY.KNOWN``. With ``ALIGN_FIXED`` set, IDENTIFY uses the values
-written by software, as TRACK, MONITOR and VERIFY always do.
-
-``CAP_CTRL.ORX_SELECT`` drives ``o_orx_sel`` while no job steers the
-observation receiver. A running job that observes a chain steers it to that
-chain and hands it back to ``ORX_SELECT`` when it ends. The field itself is
-never changed by a job.
-
-``MARGIN`` is used by cross-multiplying the norms. A candidate is committed
-when ``CAND_ERR x LIVE_REF x M <= LIVE_ERR x CAND_REF``, with the norms of the
-verification and baseline captures.
-
-``CORR_SAT_COUNT`` shows the correlator's count of samples in which at least
-one column value saturated. It covers the last correlator run of IDENTIFY or
-TRACK, whichever chain that was, is cleared when the next run starts and stops
-at 65535. A nonzero count means that a basis column clipped, so the Gram
-matrix of that run is distorted. The Small-cell build has no correlator and
-the register reads zero.
-
-``LOG_DATA`` returns and removes the oldest log entry. A read of an empty log
-returns zero, with ``VALID`` low, and removes nothing. The log holds 16
-entries. An entry that finds the log full is dropped, and both
-``LOG_STATUS.OVERFLOW`` and ``IRQ_STATUS.LOG_OVERFLOW`` are set.
+The job parameters are ``ILC_CTRL`` to ``TRACK_AMP_THRESHOLD``,
+``CAP_SETTLE`` to ``CAP_SLIP_COHERENCE``, ``SOLVER_*``, ``TRACK_MU``,
+``MARGIN`` and ``NMSE_ALARM``, together with the alignment of the job's
+chain. They are latched on the clock the job starts. A write during a job is
+accepted and takes effect at the next job. The datapath configuration of the
+job's chain cannot change during the job, because writes to it are refused.
 
 Chain registers
 ---------------
@@ -570,9 +754,12 @@ The chain registers of chain ``c`` sit at ``0x0100 + 0x0100*c`` plus the
 offset below. In the Small-cell build only ``CH_BRANCH_CFG`` of branch 0
 is mapped.
 
+Control and status
+~~~~~~~~~~~~~~~~~~
+
 .. list-table::
    :header-rows: 1
-   :widths: 10 20 8 16 7 12 40
+   :widths: 9 20 7 15 7 11 41
 
    * - Offset
      - Register
@@ -587,14 +774,14 @@ is mapped.
      - DPD_EN
      - RW
      - 0
-     - 1 enables DPD onto the most recently committed bank, 0 selects bypass.
+     - 1 enables DPD onto the most recently committed bank, 0 selects bypass. Reads the selection the chain settles on.
    * -
      -
      - 1
      - DISCARD
      - WO
      - 0
-     - 1 empties the shadow bank and clears its owner.
+     - 1 empties the shadow bank and clears its owner and theta-valid flag. Reads 0.
    * - 0x04
      - CH_STATUS
      - 1:0
@@ -700,6 +887,49 @@ is mapped.
      - RO
      - 0
      - A job owns the chain.
+   * -
+     -
+     - 22
+     - SLOPE_VALID
+     - RO
+     - 0
+     - The slope table of the chain is valid (Small-cell build, 0 in the Macro build).
+
+``CH_CTRL.DPD_EN`` reads 1 when the selection the chain settles on outside
+jobs is a bank. It follows a held enable or disable, then an armed one, then
+the live selection. Every write of ``CH_CTRL`` with byte 0 strobed is an
+enable (``DPD_EN`` = 1) or a disable (``DPD_EN`` = 0) request, so a write
+that sets ``DISCARD`` must carry ``DPD_EN`` at the value software wants to
+keep. A request for the selection that is already live does nothing. An
+enable while no bank is committed is refused with ``ERR_NO_COMMITTED``. While
+a job owns the chain, a trial is in progress or a change is armed, the
+request is accepted and held (``HOLD``), and a later request replaces it.
+The full rules of enable, disable and the banks are given in the bank
+manager description.
+
+``CH_CTRL.DISCARD`` empties the shadow bank and clears its owner and
+theta-valid flag. It is refused like an APB write into the shadow bank, and
+with ``ERR_OWNED_STORE`` while a job owns the chain. A refused ``CH_CTRL``
+write is refused as a whole, so its ``DPD_EN`` is not applied either.
+
+``SLOPE_VALID`` is set when a bin fitter fit of the chain completes and
+cleared at reset and when a later fit of the chain starts to write its LUT.
+It always reads 0 in the Macro build.
+
+Limiter and event counters
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 20 7 15 7 11 41
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
    * - 0x08
      - CH_PEAK_LIMIT
      - 15:0
@@ -713,21 +943,43 @@ is mapped.
      - COUNT
      - WC
      - 0
-     - Saturating count.
+     - Valid pairs clipped by the guard stage, saturating.
    * - 0x10
      - CH_TIMEOUT_COUNT
      - 31:0
      - COUNT
      - WC
      - 0
-     - Saturating count.
+     - Selection changes applied on the strobe timeout, saturating.
    * - 0x14
      - CH_LUT_SAT_COUNT
      - 31:0
      - COUNT
      - WC
      - 0
-     - Saturating count.
+     - LUT entries saturated by the LUT generator or nodes saturated by the bin fitter, saturating.
+
+``CH_PEAK_LIMIT`` takes effect at the actuator's limiter input and guard
+stage on the clock after the access completes, in the middle of traffic as
+well.
+
+The three counters saturate at 0xFFFFFFFF. A clearing write and an event in
+the same clock leave the counter at 1.
+
+Alignment
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 20 7 15 7 11 41
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
    * - 0x20
      - CH_ALIGN_DELAY
      - 9:0
@@ -770,6 +1022,31 @@ is mapped.
      - RW
      - 0
      - Linear-law step gamma, unsigned Q3.13, as ILC_STEP.
+
+The alignment registers hold the loop alignment that the observation unit
+measured for the chain, and software can preload them. Writing them while a
+job owns the chain is refused with ``ERR_OWNED_STORE``. ``KNOWN`` is cleared
+at reset, and the observation unit sets or clears it with every
+measurement. The delay is counted in samples from the actuator input stage,
+one clock after the chain input port, to the ORx port. A pair presented on
+``i_tx_pair`` (or played back) in clock t whose observation arrives on
+``i_orx_pair`` in clock t + T therefore has ``DELAY = 2(T - 1)``. The same
+value serves averaged and live captures.
+
+NMSE norms
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 20 7 15 7 11 41
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
    * - 0x40
      - CH_NMSE_LIVE_ERR
      - 31:0
@@ -798,6 +1075,25 @@ is mapped.
      - RO
      - 0
      - FP32.
+
+The live pair is written by the baseline capture of IDENTIFY and VERIFY and
+by the live capture of TRACK and MONITOR, the candidate pair by every
+verification capture. Both words of a pair change on the same clock.
+
+Datapath configuration
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 20 7 15 7 11 41
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
    * - 0x80
      - CH_BRANCH_CFG
      - 3:0
@@ -834,47 +1130,115 @@ is mapped.
      - 0
      - Coefficient used.
 
-Chain register notes
-~~~~~~~~~~~~~~~~~~~~
-
-``CH_CTRL.DPD_EN`` reads 1 when the selection the chain settles on outside
-jobs is a bank. It follows a held enable or disable, then an armed one, then
-the live selection. The full rules of enable, disable and the banks are given
-in the bank manager description.
-
-``CH_PEAK_LIMIT`` takes effect at the actuator's limiter input and guard
-stage on the clock after the access completes, in the middle of traffic as
-well.
-
-The three counters saturate at 0xFFFFFFFF. A write clears the counter, and an
-event in the same clock is counted after the clear, so the counter then
-reads 1.
-
-The alignment registers hold the loop alignment that the observation unit
-measured for the chain, and software can preload them. Writing them while a
-job owns the chain is refused with ``ERR_OWNED_STORE``. ``KNOWN`` is cleared
-at reset only, and the observation unit sets or clears it with every
-measurement. The delay is counted in samples from the actuator input stage,
-one clock after the chain input port, to the ORx port. A pair presented on
-``i_tx_pair`` (or played back) in clock t whose observation arrives on
-``i_orx_pair`` in clock t + T therefore has ``DELAY = 2(T - 1)``. The same
-value serves averaged and live captures.
-
-The datapath configuration is ``CH_BRANCH_CFG`` and ``CH_COEFF_MAP``. A write
-to either is accepted only while the chain's live selection is bypass, no job
-owns the chain, no trial is in progress, no change is armed or pending at the
-actuator, and the actuator is not draining. An accepted write empties both
+A write to ``CH_BRANCH_CFG`` or ``CH_COEFF_MAP`` is accepted only while the
+chain's live selection is bypass, no job owns the chain, no trial is in
+progress, no change is armed or pending at the actuator, and the actuator is
+not draining. An accepted write with at least one byte strobed empties both
 banks of the chain and their theta, even when the value does not change. A
-``CH_BRANCH_CFG`` write with delay plus lag above 15 is refused, and so is a
-``CH_COEFF_MAP`` write that enables an entry whose branch is not below
-BRANCHES.
+``CH_BRANCH_CFG`` write with delay plus lag above 15 is refused, and so is a ``CH_COEFF_MAP`` write that
+enables an entry whose branch is not below BRANCHES. Both checks apply to the
+value merged with the strobed bytes.
 
-``CH_CTRL.DISCARD`` empties the shadow bank and clears its owner and
-theta-valid flag. It is refused like an APB write into the shadow bank, and
-also while a job owns the chain.
+Codes
+-----
+
+The job codes are those of ``JOB_CMD.JOB`` above. The phase codes appear
+in ``JOB_STATUS.PHASE`` and ``LOG_DATA.PHASE``.
+
+====  ========  ====  ========  ====  ========
+Code  Phase     Code  Phase     Code  Phase
+====  ========  ====  ========  ====  ========
+0     IDLE      5     ALIGN     10    BASELINE
+1     REF       6     UPDATE    11    TRIAL
+2     SETTLE    7     FIT       12    VERIFY
+3     INIT      8     SOLVE     13    DECIDE
+4     CAPTURE   9     LUT       14    RESTORE
+====  ========  ====  ========  ====  ========
+
+The phases of each job are described in the sequencer description. The
+Small-cell build reports the bin fitter run as FIT and does not use SOLVE and
+LUT.
+
+====  =======================  ==============================================
+Code  Error                    Meaning
+====  =======================  ==============================================
+0     ``ERR_NONE``             job ended without error
+1     ``ERR_BUSY``             command written while a job runs
+2     ``ERR_REFUSED_WRITE``    unmapped write, read-only register, value out
+                               of range, partial window write, closed window
+3     ``ERR_OWNED_STORE``      store owned by a job or holding an unused load
+4     ``ERR_NO_COMMITTED``     DPD enable or TRACK without a committed set
+5     ``ERR_CAP_REJECTS``      capture failed on its reject limit
+6     ``ERR_CAP_WATCHDOG``     capture failed on its watchdog
+7     ``ERR_OUT_OF_WINDOW``    delay peak on a guard lag of the search window
+8     ``ERR_DIVERGED``         second divergence of an identification
+9     ``ERR_PIVOT``            non-positive pivot, or no node filled by the
+                               bin fitter
+10    ``ERR_CONDITION``        condition estimate above ``SOLVER_COND_LIMIT``
+11    ``ERR_NORM``             coefficient norm above ``SOLVER_NORM_LIMIT``
+12    ``ERR_NOT_BETTER``       candidate rolled back by the decision
+13    ``ERR_ABORTED``          job stopped by ABORT
+14    ``ERR_STROBE_TIMEOUT``   reserved, not reported (timeouts are counted in
+                               ``CH_TIMEOUT_COUNT``)
+15    ``ERR_LUT_SATURATED``    reserved, not reported (saturations are counted
+                               in ``CH_LUT_SAT_COUNT``)
+16    ``ERR_NO_REF``           ``USE_REF`` with no REF loaded for the chain
+17    ``ERR_NO_ALIGNMENT``     alignment not known, or no valid slope table
+                               for a Small-cell TRACK
+====  =======================  ==============================================
+
+Interrupt
+---------
+
+``IRQ_STATUS`` has four sources. A bit is set on the clock after its event,
+and ``o_irq`` is high from that clock on while the bit is set and enabled.
+A W1C write and an event of the same bit in one clock leave the bit set.
+Writing ``IRQ_ENABLE`` changes ``o_irq`` on the clock after the access.
+
+==============  ==============================================================
+Bit             Event
+==============  ==============================================================
+JOB_DONE        a job ends with ``RESULT`` = ``ERR_NONE``
+JOB_ERROR       a job ends with any other result, including a job refused by
+                the sequencer at its start and an ABORT
+NMSE_ALARM      a MONITOR finds ``err > ref x NMSE_ALARM``
+LOG_OVERFLOW    an error log entry is dropped because the log is full
+==============  ==============================================================
+
+A job sets exactly one of ``JOB_DONE`` and ``JOB_ERROR`` when it ends. A
+command refused on the bus (``PSLVERR``) starts no job and sets neither.
+An ABORT with no job running and a skipped automatic visit set no bit.
+
+Error log
+---------
+
+The log holds up to 16 entries of code, chain and phase in the order they
+were added. Three units add entries: the register block (writes answered
+with ``PSLVERR``), the bank manager (a rollback, a held enable dropped for
+want of a committed bank) and the sequencer (every job that ends with an
+error, and the start checks). Each failure is logged once.
+
+A read of ``LOG_DATA`` returns the oldest entry with ``VALID`` set and
+removes it. A read of an empty log returns zero and removes nothing. The
+log is emptied only by reading it and by reset. ``LOG_STATUS.COUNT`` gives
+the number of entries held.
+
+An entry that finds the log full is dropped and sets both
+``LOG_STATUS.OVERFLOW`` and ``IRQ_STATUS.LOG_OVERFLOW``. The two bits are
+cleared separately, each by writing 1 to it. A clearing write and a drop in
+the same clock leave the bit set.
+
+Entries that arrive in the same clock are added in this order: register
+block, bank manager, sequencer. When the log fills up in that clock, the
+entries later in this order are the ones dropped. A read that removes an
+entry in the same clock makes room for one more, and the new entries are
+placed behind the remaining ones.
+
+Windows
+-------
 
 Theta window
-------------
+~~~~~~~~~~~~
 
 The theta window holds the coefficient set of each bank as FP32 words. The
 address of a word is
@@ -883,12 +1247,12 @@ address of a word is
 
 with ``part`` 0 for the real part and 1 for the imaginary part. Both banks can
 be read. A write goes only to the chain's shadow bank (``CH_STATUS.SHADOW``),
-and a write to the other bank is refused. A read of an empty bank returns
-zero. A read of a coefficient that was not written since the bank was last
-emptied returns an undefined value.
+and a write to the other bank is refused with ``ERR_REFUSED_WRITE``. A read of
+an empty bank returns zero. A read of a coefficient that was not written
+since the bank was last emptied returns an undefined value.
 
 Shadow LUT window
------------------
+~~~~~~~~~~~~~~~~~
 
 The shadow LUT window reaches the LUT nodes of the chain's shadow bank. The
 address of node ``node`` of branch ``branch`` is
@@ -897,11 +1261,36 @@ address of node ``node`` of branch ``branch`` is
 
 and the word holds the node's I value in bits 31 to 16 and its Q value in
 bits 15 to 0, both signed Q3.13. A write goes to the shadow bank through the
-bank manager. A read returns the shadow bank's node, or zero while the shadow
-bank is empty.
+bank manager. A read returns the node of the bank that ``CH_STATUS.SHADOW``
+names in the first access clock, or zero while that bank is empty.
+
+Slope window
+~~~~~~~~~~~~
+
+In the Small-cell build the slope window shows the AM/AM slope table that
+the bin fitter keeps for each chain. The address of the slope ``P_i`` of
+node ``i`` is
+
+``0x2000 + chain*0x100 + i*4``
+
+and the word holds ``P_i`` in bits 15 to 0 as unsigned Q3.13, between 0x0800
+and 0x7FFF, with bits 31 to 16 zero. The table is written by the fit of an
+IDENTIFY and read by TRACK. A read returns zero while the chain's
+``CH_STATUS.SLOPE_VALID`` is clear.
+
+The window is read-only, and every write is refused with
+``ERR_REFUSED_WRITE``. A read while the bin fitter runs is refused with
+``PSLVERR`` and returns zero, because the table sits in a one-port RAM of the
+bin fitter. The bin fitter runs in the fit step of IDENTIFY and TRACK (PHASE_FIT,
+and PHASE_BASELINE which overlaps it in IDENTIFY), and for at most 60 clocks
+after an ABORT of that step. In the Macro build the window is unmapped.
+
+A fit rewrites the table of its chain when it writes the LUT, whether or not
+the candidate is committed later. A fit that fails before its LUT write
+leaves the table as it was. TRACK does not change the table.
 
 Capture window
---------------
+~~~~~~~~~~~~~~
 
 The capture window shows 4096 samples of one capture memory at a time.
 ``CAP_WINDOW_PAGE.MEM`` selects the memory and ``CAP_WINDOW_PAGE.PAGE``
@@ -922,48 +1311,26 @@ later job. A write replaces the addressed component with bits 15 to 0 of
 ``PWDATA``. Because the capture memory has no write mask, the register block
 reads the word, replaces the component and writes the word back. Every
 completed REF write is reported to the sequencer, which marks REF as loaded
-through APB. REF is locked against window writes while a job runs and while
-it holds a REF_CAPTURE load that no job has used yet.
-
-Wait states
------------
-
-``PREADY`` is low while ``i_rst_n`` is low. The first transfer may start on
-the first clock after reset.
-
-=====================  =====================================================
-Access                 Wait states
-=====================  =====================================================
-register               0
-theta write            0
-theta read             2
-LUT write              0
-LUT read               2
-capture read           grant wait + CAP_RD_LATENCY + 2, at most 14
-capture write (REF)    2 grant waits + CAP_RD_LATENCY + 3, at most 25
-=====================  =====================================================
-
-The capture request is raised on the clock after the first access clock. The
-grant wait counts the clocks from the request to its grant, so it is 0 when
-the request is granted at once. The capture memory grants a background client
-within 11 clocks of its request, so a grant wait is at most 10. A refused
-window write completes without wait states.
+through APB. REF is locked against window writes while a job runs and while it
+holds a REF_CAPTURE load that no job has used yet.
 
 Errors
 ------
 
-A transfer answers ``PSLVERR`` with ``PREADY`` when its address is unmapped
-or its write is refused. A refused write changes nothing. Every write answered
-with ``PSLVERR`` is logged with the code below, the chain named by the address
-(0 for global registers and unmapped addresses) and the phase of the running
-job (``PHASE_IDLE`` when no job runs). A read answered with ``PSLVERR`` returns
-zero and is not logged.
+A transfer answers ``PSLVERR`` with ``PREADY`` when its address is unmapped,
+when it reads the slope window while the bin fitter runs, or when its write
+is refused. A read answered with ``PSLVERR`` returns zero and is not logged.
+A refused write changes nothing and is logged with the code below, the chain
+named by the address (0 for global registers and unmapped addresses) and
+the phase of the running job (``PHASE_IDLE`` when no job runs). Note that a
+refused ``JOB_CMD`` is therefore logged with chain 0, whatever chain it
+names.
 
 ======================================================  ===================
 Write                                                   Code
 ======================================================  ===================
 unmapped address                                        ERR_REFUSED_WRITE
-read-only register                                      ERR_REFUSED_WRITE
+read-only register or slope window                      ERR_REFUSED_WRITE
 field value out of range (listed with each register)    ERR_REFUSED_WRITE
 window write with ``PSTRB`` not 0xF                     ERR_REFUSED_WRITE
 ``JOB_CMD`` other than ABORT while a job runs           ERR_BUSY
@@ -979,15 +1346,17 @@ capture window into REF while REF is locked             ERR_OWNED_STORE
 ======================================================  ===================
 
 When more than one rule applies, the first in the table decides the code.
-The shadow window is closed while a trial is in progress, while an enable or
-disable is armed, while the actuator has a change pending, and while it
-drains the pairs of the previous selection after a flip.
+``CH_CTRL.DISCARD`` follows the two shadow rows first. The shadow window is
+closed while a trial is in progress, while an enable or disable is armed,
+while the actuator has a change pending, and while it drains the pairs of
+the previous selection after a flip.
 
 Concurrent requests
 -------------------
 
 Requests can meet on one register, store or chain. The outcome of each case
-is fixed as follows.
+is fixed as follows. Where a case is not listed, the two requests act on
+separate state and their order is free.
 
 ============================================  ==============================================================
 Case                                          Outcome
@@ -995,8 +1364,12 @@ Case                                          Outcome
 job command while a job runs                  Refused with ``ERR_BUSY``, except ABORT, which the sequencer
                                               takes and carries out at its next safe point. ABORT with no
                                               job running is accepted and has no effect.
-job command and automatic job on one clock    The command runs and the automatic visit is skipped.
+job command and automatic job on one clock    The command runs and the automatic visit is skipped. An ABORT
+                                              on that clock cancels the visit without an interrupt.
 job parameter write during a job              Accepted, used from the next job.
+``STROBE_TIMEOUT`` write during a job         Accepted, used from the next arm of any chain.
+``CAP_CTRL.ORX_SELECT`` write during a job    Accepted. ``o_orx_sel`` follows it once the job hands the ORx
+                                              back.
 DPD enable or disable while a job owns the    Accepted and held, ``CH_STATUS.HOLD`` set. A later write
 chain, a trial is in progress or a change is  replaces the held value. It is applied after the job has ended
 armed                                         and any rollback has been acknowledged, as the final
@@ -1006,24 +1379,33 @@ APB write into a shadow bank a job owns       Refused with ``ERR_OWNED_STORE``.
 APB load in the shadow bank, then TRACK or    The job's claim of the shadow bank is refused, so the load is
 IDENTIFY                                      kept. The job ends with ``ERR_OWNED_STORE``. VERIFY adopts
                                               the load, and ``CH_CTRL.DISCARD`` drops it.
+claim and accepted APB shadow write on one    The write wins and the claim is refused.
+clock
 APB write while the shadow window is closed   Refused with ``ERR_REFUSED_WRITE``.
-datapath configuration during a job or with   Refused with ``ERR_REFUSED_WRITE``.
-DPD enabled
+datapath configuration of a chain a job       Refused with ``ERR_REFUSED_WRITE``. The configuration of a
+owns, or of a chain with DPD enabled          chain in bypass that no job owns is accepted during a job on
+                                              another chain.
+alignment write to the chain a job owns       Refused with ``ERR_OWNED_STORE``, so a write and a measurement
+                                              never meet. Other chains accept it.
 peak limit write in mid-traffic               Takes effect at the limiter input and the guard stage on the
                                               clock after the access. Pairs already past the limiter are
                                               clipped by the guard stage and counted in
                                               ``CH_GUARD_COUNT``.
 REF write while REF is locked                 Refused with ``ERR_OWNED_STORE``.
-APB theta access and job theta access on one  The APB access is served first and the job access is granted
+capture window read during a job              Served with the wait states above. It returns the word as the
+                                              memory holds it at the grant, which may be part way through
+                                              an update by the job.
+LUT window read during a job                  Served with two wait states. It returns the node as it was at
+                                              the start of the first access clock, so a job write in that
+                                              clock is not seen.
+theta access and job theta access on one      The APB access is served first and the job access is granted
 clock                                         on the next clock.
-alignment write and measurement on one clock  Cannot happen, because alignment writes are refused while a
-                                              job owns the chain.
+slope window read while the bin fitter runs   Refused with ``PSLVERR``, not logged.
 W1C write and interrupt event on one clock    The bit stays set.
 counter clear and event on one clock          The counter reads 1.
 log read and new entries on one clock         The read removes the oldest entry, and the new entries are
                                               added behind it while room remains.
-several log entries on one clock              Added in this order: register block refusal, bank manager,
-                                              sequencer.
+several log entries on one clock              Added in this order: register block, bank manager, sequencer.
 ============================================  ==============================================================
 
 Register block ports
@@ -1041,7 +1423,7 @@ arrays indexed by chain.
 ==================  =====  ==========================  ===============================================
 Port                Dir    Type                        Description
 ==================  =====  ==========================  ===============================================
-o_ilc_cfg           out    ilc_cfg_t                   ``ILC_*`` fields
+o_ilc_cfg           out    ilc_cfg_t                   ``ILC_*`` fields and ``TRACK_AMP_THRESHOLD``
 o_cap_cfg           out    cap_cfg_t                   ``CAP_SETTLE`` to ``CAP_SLIP_COHERENCE``
 o_solver_cfg        out    solver_cfg_t                ``SOLVER_*`` and ``TRACK_MU``
 o_align             out    CHAINS x align_t            ``CH_ALIGN_*``
@@ -1072,6 +1454,12 @@ i_orx_steer         in     orx_steer_t                 ORx steering by a running
 i_ref_locked        in     1                           REF is used by a job, REF writes refused
 o_ref_written       out    1                           a REF word was written through the window
 i_lut_sat           in     CHAINS                      one saturated LUT entry, counted
+i_slope_busy        in     1                           the bin fitter runs, slope reads refused
+i_slope_valid       in     CHAINS                      slope table of each chain valid
+o_slope_rd          out    1                           slope table read, only while not busy
+o_slope_rd_chain    out    CHAIN_W                     chain of the slope read
+o_slope_rd_node     out    NODE_W                      node of the slope read
+i_slope_rd_data     in     BIN_SLOPE_W                 slope, the clock after the read
 o_cap_req           out    cap_req_t                   capture client ``CLIENT_APB``
 i_cap_rsp           in     cap_rsp_t                   capture client response
 ==================  =====  ==========================  ===============================================
@@ -1079,16 +1467,18 @@ i_cap_rsp           in     cap_rsp_t                   capture client response
 The actuator and bank manager connections (selection, drain, guard and
 timeout events, LUT read port, shadow writes, theta port, enable, discard and
 configuration requests, bank status and log entries) are described with
-those units.
+those units. The Macro build ties ``i_slope_busy``, ``i_slope_valid`` and
+``i_slope_rd_data`` to zero.
 
 Register header
 ---------------
 
 ``sw/ozk_dpd_regs.h`` is generated by ``scripts/gen_regs_header.py`` from the
-register list in ``scripts/regmap.py``. ``make test-regs_header`` compiles the
+register list in ``scripts/regmap.py``, which also holds the field
+descriptions of the tables above. ``make test-regs_header`` compiles the
 header into a testbench and compares its register and chain offsets, window
-bases, build constants, interrupt bit positions and every code of the job,
-selection, bank state, owner, trial, capture memory, phase and error
-enumerations with the package ``ozk_pkg``, 130 values in all. Field
-positions and masks that only the register block defines (for example those
-of ``JOB_CMD``) are not compared with the header.
+bases, the slope window macro, build constants, interrupt bit positions and
+every code of the job, selection, bank state, owner, trial, capture memory,
+phase and error enumerations with the package ``ozk_pkg``, 137 values in
+all. Field positions and masks that only the register block defines (for
+example those of ``JOB_CMD``) are not compared with the header.
