@@ -335,7 +335,8 @@ stays low until the first valid pair that entered after reset reaches the
 output. The chain and ORx inputs are ignored in every clock in which
 ``i_rst_n`` is low. After reset every chain is in bypass with
 both banks empty, REF is marked empty, per-chain alignment is unknown, the
-sequencer is idle and the error log is empty. Control state is reset. LUT,
+sequencer is idle and the error log is empty. In the Small-cell build every
+slope table is marked invalid. Control state is reset. LUT,
 RAM and datapath contents are not, and nothing reads them before they are
 written. The tap line history is reset to zero, so the first output pairs
 after reset are exact.

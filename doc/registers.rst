@@ -1361,6 +1361,8 @@ separate state and their order is free.
 ============================================  ==============================================================
 Case                                          Outcome
 ============================================  ==============================================================
+register read during a job                    Served without wait states. It returns the value of the setup
+                                              clock, and a read of ``LOG_DATA`` removes the entry it returns.
 job command while a job runs                  Refused with ``ERR_BUSY``, except ABORT, which the sequencer
                                               takes and carries out at its next safe point. ABORT with no
                                               job running is accepted and has no effect.
