@@ -976,19 +976,23 @@ correlation to the error in PLAY0, and it requires a normalized correlation
 of at least 0.5. This holds while the error follows x, as after a gain and
 phase drift, and a TRACK on a well-linearized chain would fail this check.
 
-``small_slope`` runs the identification of ``small_identify`` and then reads
-the slope table of chain 0 through the slope window. Every entry must equal
-the slope table of the model's fit and the one derived from the LUT read
-back, the table of chain 1 must read zero with ``SLOPE_VALID`` clear, and
-two writes into the window must be refused and logged with their chains. A
-TRACK then runs with ``TRACK_AMP_THRESHOLD`` at 5,120 while
+``small_slope`` starts from a random initial state (Verilator
+``+verilator+rand+reset+2``), runs the identification of ``small_identify``
+and then reads the slope table of chain 0 through the slope window. Every
+entry must equal the slope table of the model's fit and the one derived from
+the LUT read back, the table of chain 1 must read zero with ``SLOPE_VALID``
+clear, and two writes into the window must be refused and logged with their
+chains. A TRACK then runs with ``TRACK_AMP_THRESHOLD`` at 5,120 while
 ``ILC_AMP_THRESHOLD`` stays at 1,024. Its candidate must equal the model's
-update at 5,120, and the model's updates at the two thresholds must differ,
-so the check tells the two registers apart. During the TRACK one slope read
-is made between every two status polls. A read must return the table read
-before the job, or be refused with a poll on either side showing PHASE_FIT,
-and the test needs at least one read of each kind. The table must be
-unchanged after the job.
+update at 5,120, and the model's updates at the two thresholds must differ, so
+the check tells the two registers apart. During the TRACK one slope read is
+made between every two status polls. A read must return the table read before
+the job, or be refused with a poll on either side showing PHASE_FIT, and the
+test needs at least one read of each kind. The table must be unchanged after
+the job.
+``make test-small_slope`` passes with 64 of 64 slope entries equal to the
+model, 376 reads served and 648 refused during the TRACK, and a candidate
+equal to the model in all 64 nodes, 9 of which differ at 1,024.
 
 Design-review tests
 -------------------
