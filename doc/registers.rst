@@ -1155,9 +1155,8 @@ Code  Phase     Code  Phase     Code  Phase
 4     CAPTURE   9     LUT       14    RESTORE
 ====  ========  ====  ========  ====  ========
 
-The phases of each job are described in the sequencer description. The
-Small-cell build reports the bin fitter run as FIT and does not use SOLVE and
-LUT.
+The phases of each job, and those shown by the Small-cell build, are
+described in the sequencer description.
 
 ====  =======================  ==============================================
 Code  Error                    Meaning
@@ -1281,9 +1280,10 @@ IDENTIFY and read by TRACK. A read returns zero while the chain's
 The window is read-only, and every write is refused with
 ``ERR_REFUSED_WRITE``. A read while the bin fitter runs is refused with
 ``PSLVERR`` and returns zero, because the table sits in a one-port RAM of the
-bin fitter. The bin fitter runs in the fit step of IDENTIFY and TRACK (PHASE_FIT,
-and PHASE_BASELINE which overlaps it in IDENTIFY), and for at most 60 clocks
-after an ABORT of that step. In the Macro build the window is unmapped.
+bin fitter. The bin fitter runs in the fit step of IDENTIFY and TRACK, which
+TRACK shows as PHASE_FIT and IDENTIFY runs beside PHASE_BASELINE, and for at
+most 60 clocks after an ABORT of that step. In the Macro build the window is
+unmapped.
 
 A fit rewrites the table of its chain when it writes the LUT, whether or not
 the candidate is committed later. A fit that fails before its LUT write
