@@ -73,6 +73,34 @@ source (traffic or playback) or on swaps. ``o_dac_pair`` is zero whenever
 ``o_dac_valid`` is low. An invalid input pair is replaced by zeros before it
 enters the tap line, so the memory branches see zeros for it.
 
+Playback
+~~~~~~~~
+
+IDENTIFY and VERIFY play a stored signal through the actuator of their chain
+``c`` from their first playback start (PHASE_SETTLE of IDENTIFY, the
+baseline of VERIFY) until they return the chain to traffic in PHASE_RESTORE.
+In that time the actuator of ``c`` takes its input from the playback, and
+the pairs presented on ``i_tx_valid``, ``i_tx_slot`` and ``i_tx_pair`` of
+``c`` are dropped. They never reach ``o_dac_pair`` and cannot strobe a swap.
+The other chains are not affected. The playback pairs go through the
+actuator with the same ``ACT_LATENCY`` as traffic, and the first pair of
+every repetition of the signal (sample index 0) is the frame strobe.
+
+The port pair presented in the clock of the playback start is the last one
+taken. The playback then needs up to 16 clocks to fill its buffer, and the
+actuator takes invalid pairs until its first pair arrives. So ``o_dac_valid``
+of ``c`` is low, and ``o_dac_pair`` zero, for up to 15 consecutive pairs
+right after the last traffic pair leaves. The same gap follows every
+restart of the playback, which IDENTIFY makes when it moves from the
+iterations to the baseline and an unwind makes for the flip back. Apart from
+these gaps ``o_dac_valid`` is high on every clock of the playback, also
+across the move to the other PLAY buffer after an update pass.
+
+When the job stops the playback, the port pair presented in the clock after
+the stop is the first traffic pair taken again, with no invalid pair in
+between. At the DAC the last playback pair is followed directly by that
+pair.
+
 Actuator arithmetic
 -------------------
 
@@ -165,10 +193,18 @@ mixes two banks or a bank with bypass.
 
 A change of selection is armed by the bank manager. The frame strobe is
 ``i_tx_slot`` of a valid pair in traffic, and the first pair of a repetition
-in playback. The tag changes on the first frame strobe that enters the input
-stage after the clock on which the arm was raised. That pair is the first
-with the new selection. An arm raised on the same clock as a strobe
-therefore takes effect at the following strobe. An arm raised while a change
+in playback. The tag changes on the first frame strobe presented in a clock
+after the clock on which the arm was raised. That pair is the first with the
+new selection. An arm raised on the same clock as a strobe therefore takes
+effect at the following strobe.
+
+A ``CH_CTRL.DPD_EN`` write that completes in clock ``t`` (the access clock
+with ``PREADY`` high) and is not held raises the arm in clock ``t + 1``. The
+first pair that can carry the new selection is therefore the first valid
+pair with ``i_tx_slot`` presented in clock ``t + 2`` or later, and a strobe
+presented up to clock ``t + 1`` leaves the chain as it was. A held enable or
+disable is armed on the clock after the bank manager applies it. A write
+that asks for the selection the chain already has raises no arm. An arm raised while a change
 is pending replaces the pending selection, and its timeout counts from the
 new arm.
 
