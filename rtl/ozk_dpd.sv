@@ -514,10 +514,11 @@ module ozk_dpd
   logic [1:0] slot;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // a narrow ORx port is placed in the upper bits of the 14-bit sample
+  // A narrow ORx port is placed in the upper bits of the 14-bit sample. The
+  // overrange flags count only with a valid pair, as the gap is its own reason.
   always_comb begin
     orx.valid = i_orx_valid;
-    orx.over  = i_orx_over;
+    orx.over  = i_orx_valid ? i_orx_over : '0;
     for (int lane = 0; lane < 2; lane++) begin
       orx.pair[lane].i = orx_sample_t'(i_orx_pair[(2*lane+1)*ORX_WIDTH+:ORX_WIDTH]) <<<
           (ORX_W - ORX_WIDTH);

@@ -242,7 +242,7 @@ module ozk_regs_chain
     9'd0,
     i_slope_valid,
     i_job_owns,
-    i_bank_status.hold_enable,
+    i_bank_status.hold_valid && i_bank_status.hold_enable,
     i_bank_status.hold_valid,
     i_bank_status.theta_valid,
     i_drain,
