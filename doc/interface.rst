@@ -62,6 +62,10 @@ build ``i_orx_pair`` is 40 bits wide and the 10-bit samples are taken as the
 upper bits of the internal 14-bit sample, so full scale is the same in both
 builds.
 
+``i_orx_over`` is taken only in clocks with ``i_orx_valid`` high. The flags
+of an invalid pair are ignored, so a gap in ``i_orx_valid`` counts as a gap
+and never as an overrange.
+
 Forward path
 ------------
 

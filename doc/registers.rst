@@ -95,9 +95,10 @@ RW registers                     The strobed bytes are merged into the register.
 ``IRQ_STATUS``                   Bits 3 to 0 clear only with byte 0 strobed.
 ``LOG_STATUS``                   ``OVERFLOW`` clears only with byte 1 strobed.
 ``JOB_CMD``                      Bytes not strobed are taken as zero. Without
-                                 byte 0 the job code is 0 and the write is
-                                 refused. ``USE_REF`` and ``SLOT_START`` are 0
-                                 unless byte 1 is strobed.
+                                 byte 0 the job code is 0, so the write answers
+                                 ``PSLVERR`` and is logged with
+                                 ``ERR_REFUSED_WRITE``. ``USE_REF`` and
+                                 ``SLOT_START`` are 0 unless byte 1 is strobed.
 ``CH_CTRL``                      ``DPD_EN`` and ``DISCARD`` act only with byte 0
                                  strobed. Without it the write does nothing.
 WC counters                      Cleared by any write with at least one strobed
@@ -510,7 +511,7 @@ Observation
      - OVERRANGE
      - RO
      - 0
-     - Repetitions with an ORx sample flagged overrange.
+     - Repetitions with a valid ORx pair flagged overrange.
    * -
      -
      - 15:8
@@ -653,7 +654,7 @@ Swaps and automatic jobs
      - INTERVAL
      - RW
      - 0x00EA6000
-     - Clocks between two automatic job starts.
+     - Clocks between two automatic visits, 0 stops the visits.
    * - 0x008C
      - AUTO_CTRL
      - 0
@@ -677,8 +678,20 @@ Swaps and automatic jobs
      - Chains visited in turn. Bits of absent chains read zero.
 
 ``STROBE_TIMEOUT`` is read by every actuator directly and is not latched by
-jobs, so a write applies to the next arm of any chain. The automatic visits
-are described in the sequencer description.
+jobs, so a write applies to the next arm of any chain.
+
+The interval timer runs while ``AUTO_CTRL.TRACK`` or ``AUTO_CTRL.MONITOR`` is
+set and is held at zero while both are clear. It counts every clock, during
+jobs as well, and is not restarted by a job. The first visit is offered
+``TIMER_INTERVAL + 1`` clocks after the access clock of the ``AUTO_CTRL``
+write that sets the first of the two bits, and the next ones every
+``TIMER_INTERVAL`` clocks after that. A ``TIMER_INTERVAL`` write applies to
+the running count at once, and 0 stops the visits. Each visit goes to the
+next chain of ``AUTO_CTRL.CHAINS`` after the one offered last, starting from
+the lowest after reset. A visit that the sequencer cannot take (a job runs,
+REF holds a pending load, or neither TRACK nor MONITOR is possible on the
+chain) is skipped, and that chain still counts as offered. The choice of the
+job is described in the sequencer description.
 
 Error log
 ~~~~~~~~~
@@ -879,7 +892,7 @@ Control and status
      - HOLD_ENABLE
      - RO
      - 0
-     - Value of the held enable or disable.
+     - Value of the held enable or disable, 0 while HOLD is clear.
    * -
      -
      - 21
@@ -900,11 +913,14 @@ jobs is a bank. It follows a held enable or disable, then an armed one, then
 the live selection. Every write of ``CH_CTRL`` with byte 0 strobed is an
 enable (``DPD_EN`` = 1) or a disable (``DPD_EN`` = 0) request, so a write
 that sets ``DISCARD`` must carry ``DPD_EN`` at the value software wants to
-keep. A request for the selection that is already live does nothing. An
-enable while no bank is committed is refused with ``ERR_NO_COMMITTED``. While
-a job owns the chain, a trial is in progress or a change is armed, the
+keep. A request for the selection that is already live does nothing. While
+a job owns the chain, a trial is in progress or a change is armed, every
 request is accepted and held (``HOLD``), and a later request replaces it.
-The full rules of enable, disable and the banks are given in the bank
+Otherwise an enable while no bank is committed is refused with
+``ERR_NO_COMMITTED``. A held enable that finds no committed bank when it is
+applied is dropped and logged with ``ERR_NO_COMMITTED`` and PHASE_IDLE, with
+no ``PSLVERR`` because its write was accepted. ``HOLD_ENABLE`` reads 0 while
+``HOLD`` is clear. The full rules of enable, disable and the banks are given in the bank
 manager description.
 
 ``CH_CTRL.DISCARD`` empties the shadow bank and clears its owner and
@@ -1100,7 +1116,7 @@ Datapath configuration
      - DELAY
      - RW
      - 0
-     - Delay m_k in samples.
+     - Delay m_k in samples. Branch k is at offset 0x80 + 4k.
    * -
      -
      - 11:8
@@ -1114,7 +1130,7 @@ Datapath configuration
      - BRANCH
      - RW
      - 0
-     - Branch the coefficient feeds.
+     - Branch the coefficient feeds. Bits 7 to 0 hold coefficient 4w of word w at offset 0xC0 + 4w, bytes 1 to 3 coefficients 4w + 1 to 4w + 3 in the same layout.
    * -
      -
      - 6:4
@@ -1135,9 +1151,17 @@ chain's live selection is bypass, no job owns the chain, no trial is in
 progress, no change is armed or pending at the actuator, and the actuator is
 not draining. An accepted write with at least one byte strobed empties both
 banks of the chain and their theta, even when the value does not change. A
-``CH_BRANCH_CFG`` write with delay plus lag above 15 is refused, and so is a ``CH_COEFF_MAP`` write that
-enables an entry whose branch is not below BRANCHES. Both checks apply to the
-value merged with the strobed bytes.
+``CH_BRANCH_CFG`` write with delay plus lag above 15 is refused, and so is a
+``CH_COEFF_MAP`` write that enables an entry whose branch is not below
+BRANCHES. Both checks apply to the value merged with the strobed bytes.
+
+``CH_BRANCH_CFG`` of branch ``k`` sits at offset ``0x80 + 4k``, ``k`` below
+BRANCHES, with ``DELAY`` in bits 3 to 0 and ``LAG`` in bits 11 to 8.
+``CH_COEFF_MAP`` is eight words at ``0xC0 + 4w``, ``w`` from 0 to 7. Byte
+``j`` of word ``w`` holds the entry of coefficient ``4w + j`` with
+``BRANCH`` in its bits 3 to 0, ``POWER`` in bits 6 to 4 and ``ENABLE`` in
+bit 7, so coefficient ``n`` uses bits ``8(n mod 4) + 7`` to
+``8(n mod 4)`` of word ``n >> 2``.
 
 Codes
 -----
@@ -1177,14 +1201,19 @@ Code  Error                    Meaning
 11    ``ERR_NORM``             coefficient norm above ``SOLVER_NORM_LIMIT``
 12    ``ERR_NOT_BETTER``       candidate rolled back by the decision
 13    ``ERR_ABORTED``          job stopped by ABORT
-14    ``ERR_STROBE_TIMEOUT``   reserved, not reported (timeouts are counted in
-                               ``CH_TIMEOUT_COUNT``)
-15    ``ERR_LUT_SATURATED``    reserved, not reported (saturations are counted
-                               in ``CH_LUT_SAT_COUNT``)
+14    ``ERR_STROBE_TIMEOUT``   unused, never logged
+15    ``ERR_LUT_SATURATED``    unused, never logged
 16    ``ERR_NO_REF``           ``USE_REF`` with no REF loaded for the chain
 17    ``ERR_NO_ALIGNMENT``     alignment not known, or no valid slope table
                                for a Small-cell TRACK
 ====  =======================  ==============================================
+
+A change of selection applied on the strobe timeout and a LUT entry
+saturated by the LUT generator or the bin fitter are counted in
+``CH_TIMEOUT_COUNT`` and ``CH_LUT_SAT_COUNT`` only. Neither writes a log
+entry or raises an interrupt, and a saturated entry changes neither the
+verification nor the result of the job. Codes 14 and 15 are therefore never
+logged.
 
 Interrupt
 ---------
@@ -1321,29 +1350,29 @@ A transfer answers ``PSLVERR`` with ``PREADY`` when its address is unmapped,
 when it reads the slope window while the bin fitter runs, or when its write
 is refused. A read answered with ``PSLVERR`` returns zero and is not logged.
 A refused write changes nothing and is logged with the code below, the chain
-named by the address (0 for global registers and unmapped addresses) and
-the phase of the running job (``PHASE_IDLE`` when no job runs). Note that a
+named by the address (0 for global registers, the capture window and
+unmapped addresses) and the phase of the running job (``PHASE_IDLE`` when no job runs). Note that a
 refused ``JOB_CMD`` is therefore logged with chain 0, whatever chain it
 names.
 
-======================================================  ===================
-Write                                                   Code
-======================================================  ===================
-unmapped address                                        ERR_REFUSED_WRITE
-read-only register or slope window                      ERR_REFUSED_WRITE
-field value out of range (listed with each register)    ERR_REFUSED_WRITE
-window write with ``PSTRB`` not 0xF                     ERR_REFUSED_WRITE
-``JOB_CMD`` other than ABORT while a job runs           ERR_BUSY
-``CH_CTRL.DPD_EN`` set with no committed bank           ERR_NO_COMMITTED
-datapath configuration while not allowed                ERR_REFUSED_WRITE
-alignment while a job owns the chain                    ERR_OWNED_STORE
-shadow LUT or theta into a bank owned by a job          ERR_OWNED_STORE
-shadow LUT or theta while the shadow window is closed   ERR_REFUSED_WRITE
-theta into the bank that is not the shadow bank         ERR_REFUSED_WRITE
-``CH_CTRL.DISCARD`` while a job owns the chain          ERR_OWNED_STORE
-capture window into PLAY or OBS                         ERR_REFUSED_WRITE
-capture window into REF while REF is locked             ERR_OWNED_STORE
-======================================================  ===================
+============================================================  ===================
+Write                                                         Code
+============================================================  ===================
+unmapped address                                              ERR_REFUSED_WRITE
+read-only register or slope window                            ERR_REFUSED_WRITE
+field value out of range (listed with each register)          ERR_REFUSED_WRITE
+window write with ``PSTRB`` not 0xF                           ERR_REFUSED_WRITE
+``JOB_CMD`` other than ABORT while a job runs                 ERR_BUSY
+``CH_CTRL.DPD_EN`` set with no committed bank, not held       ERR_NO_COMMITTED
+datapath configuration while not allowed                      ERR_REFUSED_WRITE
+alignment while a job owns the chain                          ERR_OWNED_STORE
+shadow LUT or theta into a bank owned by a job                ERR_OWNED_STORE
+shadow LUT or theta while the shadow window is closed         ERR_REFUSED_WRITE
+theta into the bank that is not the shadow bank               ERR_REFUSED_WRITE
+``CH_CTRL.DISCARD`` while a job owns the chain                ERR_OWNED_STORE
+capture window into PLAY or OBS                               ERR_REFUSED_WRITE
+capture window into REF while REF is locked                   ERR_OWNED_STORE
+============================================================  ===================
 
 When more than one rule applies, the first in the table decides the code.
 ``CH_CTRL.DISCARD`` follows the two shadow rows first. The shadow window is

@@ -80,7 +80,7 @@ reg(G,0x080,"MARGIN","Commit margin.",[
 reg(G,0x084,"STROBE_TIMEOUT","Strobe timeout of armed changes, all chains.",[
  (31,0,"TIMEOUT","RW","0x00096000","Clocks after an arm before the change is applied without a strobe, 0 disables.")])
 reg(G,0x088,"TIMER_INTERVAL","Interval of automatic jobs.",[
- (31,0,"INTERVAL","RW","0x00EA6000","Clocks between two automatic job starts.")])
+ (31,0,"INTERVAL","RW","0x00EA6000","Clocks between two automatic visits, 0 stops the visits.")])
 reg(G,0x08C,"AUTO_CTRL","Automatic tracking and monitoring.",[
  (0,0,"TRACK","RW","0","Run TRACK on the visited chain."),
  (1,1,"MONITOR","RW","0","Run MONITOR on the visited chain."),
@@ -88,7 +88,7 @@ reg(G,0x08C,"AUTO_CTRL","Automatic tracking and monitoring.",[
 reg(G,0x090,"NMSE_ALARM","NMSE alarm threshold.",[
  (31,0,"THRESHOLD","RW","0x3C23D70A","FP32 ratio, default 0.01 (-20 dB).")])
 reg(G,0x098,"CAP_REJECTS","Repetitions rejected in the running or last capture, by reason. Cleared when a capture starts, each count saturates at 255.",[
- (7,0,"OVERRANGE","RO","0","Repetitions with an ORx sample flagged overrange."),
+ (7,0,"OVERRANGE","RO","0","Repetitions with a valid ORx pair flagged overrange."),
  (15,8,"GAP","RO","0","Repetitions with a gap in ORx valid."),
  (23,16,"BLANKING","RO","0","Repetitions with a 256-sample block below CAP_BLANK_THRESHOLD."),
  (31,24,"SLIP","RO","0","Repetitions rejected as a delay slip.")])
@@ -121,7 +121,7 @@ reg(C,0x04,"CH_STATUS","Chain status.",[
  (17,17,"THETA_VALID0","RO","0","Bank 0 LUT was built from its theta."),
  (18,18,"THETA_VALID1","RO","0","Bank 1 LUT was built from its theta."),
  (19,19,"HOLD","RO","0","An enable or disable is held."),
- (20,20,"HOLD_ENABLE","RO","0","Value of the held enable or disable."),
+ (20,20,"HOLD_ENABLE","RO","0","Value of the held enable or disable, 0 while HOLD is clear."),
  (21,21,"JOB","RO","0","A job owns the chain."),
  (22,22,"SLOPE_VALID","RO","0","The slope table of the chain is valid (Small-cell build, 0 in the Macro build).")])
 reg(C,0x08,"CH_PEAK_LIMIT","Peak limit.",[
@@ -148,9 +148,9 @@ reg(C,0x44,"CH_NMSE_LIVE_REF","Reference norm of the live set.",[(31,0,"NORM","R
 reg(C,0x48,"CH_NMSE_CAND_ERR","Error norm of the candidate.",[(31,0,"NORM","RO","0","FP32.")])
 reg(C,0x4C,"CH_NMSE_CAND_REF","Reference norm of the candidate.",[(31,0,"NORM","RO","0","FP32.")])
 reg(C,0x80,"CH_BRANCH_CFG","Branch k at 0x80 + 4k, k below BRANCHES.",[
- (3,0,"DELAY","RW","0","Delay m_k in samples."),
+ (3,0,"DELAY","RW","0","Delay m_k in samples. Branch k is at offset 0x80 + 4k."),
  (11,8,"LAG","RW","0","Lag g_k in samples. Refused when m_k + g_k > 15.")])
 reg(C,0xC0,"CH_COEFF_MAP","Coefficients 4w to 4w+3 at 0xC0 + 4w, w from 0 to 7. Entry 4w+j is byte j.",[
- (3,0,"BRANCH","RW","0","Branch the coefficient feeds."),
+ (3,0,"BRANCH","RW","0","Branch the coefficient feeds. Bits 7 to 0 hold coefficient 4w of word w at offset 0xC0 + 4w, bytes 1 to 3 coefficients 4w + 1 to 4w + 3 in the same layout."),
  (6,4,"POWER","RW","0","Power p of the basis term ``|x|^(2p)``."),
  (7,7,"ENABLE","RW","0","Coefficient used.")])
