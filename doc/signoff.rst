@@ -496,9 +496,9 @@ not been timed yet.
      - present
    * - ``regs``
      - ``ozk_regs``
-     - 32,725
-     - +1,003.9 ps
-     - ``i_paddr`` to ``o_apb_theta_req``, without a register
+     - 32,657
+     - +975.4 ps
+     - ``i_paddr`` to ``o_apb_lut_wr``, without a register
      - present
    * - ``bin_fit``
      - ``ozk_bin_fit``
