@@ -62,6 +62,10 @@ build ``i_orx_pair`` is 40 bits wide and the 10-bit samples are taken as the
 upper bits of the internal 14-bit sample, so full scale is the same in both
 builds.
 
+``i_orx_over`` is taken only in clocks with ``i_orx_valid`` high. The flags
+of an invalid pair are ignored, so a gap in ``i_orx_valid`` counts as a gap
+and never as an overrange.
+
 Forward path
 ------------
 
@@ -72,6 +76,34 @@ latency does not depend on the selection (bypass, bank 0 or bank 1), on the
 source (traffic or playback) or on swaps. ``o_dac_pair`` is zero whenever
 ``o_dac_valid`` is low. An invalid input pair is replaced by zeros before it
 enters the tap line, so the memory branches see zeros for it.
+
+Playback
+~~~~~~~~
+
+IDENTIFY and VERIFY play a stored signal through the actuator of their chain
+``c`` from their first playback start (PHASE_SETTLE of IDENTIFY, the
+baseline of VERIFY) until they return the chain to traffic in PHASE_RESTORE.
+In that time the actuator of ``c`` takes its input from the playback, and
+the pairs presented on ``i_tx_valid``, ``i_tx_slot`` and ``i_tx_pair`` of
+``c`` are dropped. They never reach ``o_dac_pair`` and cannot strobe a swap.
+The other chains are not affected. The playback pairs go through the
+actuator with the same ``ACT_LATENCY`` as traffic, and the first pair of
+every repetition of the signal (sample index 0) is the frame strobe.
+
+The port pair presented in the clock of the playback start is the last one
+taken. The playback then needs up to 16 clocks to fill its buffer, and the
+actuator takes invalid pairs until its first pair arrives. So ``o_dac_valid``
+of ``c`` is low, and ``o_dac_pair`` zero, for up to 15 consecutive pairs
+right after the last traffic pair leaves. The same gap follows every
+restart of the playback, which IDENTIFY makes when it moves from the
+iterations to the baseline and an unwind makes for the flip back. Apart from
+these gaps ``o_dac_valid`` is high on every clock of the playback, also
+across the move to the other PLAY buffer after an update pass.
+
+When the job stops the playback, the port pair presented in the clock after
+the stop is the first traffic pair taken again, with no invalid pair in
+between. At the DAC the last playback pair is followed directly by that
+pair.
 
 Actuator arithmetic
 -------------------
@@ -165,10 +197,18 @@ mixes two banks or a bank with bypass.
 
 A change of selection is armed by the bank manager. The frame strobe is
 ``i_tx_slot`` of a valid pair in traffic, and the first pair of a repetition
-in playback. The tag changes on the first frame strobe that enters the input
-stage after the clock on which the arm was raised. That pair is the first
-with the new selection. An arm raised on the same clock as a strobe
-therefore takes effect at the following strobe. An arm raised while a change
+in playback. The tag changes on the first frame strobe presented in a clock
+after the clock on which the arm was raised. That pair is the first with the
+new selection. An arm raised on the same clock as a strobe therefore takes
+effect at the following strobe.
+
+A ``CH_CTRL.DPD_EN`` write that completes in clock ``t`` (the access clock
+with ``PREADY`` high) and is not held raises the arm in clock ``t + 1``. The
+first pair that can carry the new selection is therefore the first valid
+pair with ``i_tx_slot`` presented in clock ``t + 2`` or later, and a strobe
+presented up to clock ``t + 1`` leaves the chain as it was. A held enable or
+disable is armed on the clock after the bank manager applies it. A write
+that asks for the selection the chain already has raises no arm. An arm raised while a change
 is pending replaces the pending selection, and its timeout counts from the
 new arm.
 
@@ -179,6 +219,22 @@ is incremented. A ``STROBE_TIMEOUT`` of zero disables the timeout.
 Shadow writes go only to a bank that no pair in flight uses. A write is
 refused while a change is armed, while a trial runs, and for
 ``ACT_LATENCY + 4`` clocks after a flip.
+
+Register interface
+------------------
+
+The APB4 port reaches the registers and the memory windows listed in the
+register description, which also gives the wait states of every access, the
+effect of ``PSTRB``, the writes that are refused with ``PSLVERR`` and their
+error codes, and the outcome of requests that meet on one register or store.
+A register answers without wait states, and a window access completes within
+the bound given there. A transfer to an unmapped address answers ``PSLVERR``. A
+refused write changes nothing and is logged in the error log.
+
+``o_irq`` is a level output, high while a bit of ``IRQ_STATUS`` is set and
+enabled in ``IRQ_ENABLE``. Its four sources are the end of a job without
+error, the end of a job with an error, an NMSE alarm of MONITOR and an
+overflow of the error log.
 
 Jobs
 ----
@@ -202,7 +258,9 @@ Small-cell build the fit of IDENTIFY and TRACK is made by the bin fitter in
 place of the correlator, solver and LUT generator, and it shows only the
 phase FIT. ``SOLVER_*`` other than ``TRACK_MU`` and the coefficient map have
 no effect there. The slope table that the TRACK update needs is written by
-the fit of IDENTIFY. Unlike a solve or LUT build, the bin fitter is stopped
+the fit of IDENTIFY and can be read through the slope window. The TRACK
+update leaves out samples below ``TRACK_AMP_THRESHOLD``, which has no effect
+in the Macro build. Unlike a solve or LUT build, the bin fitter is stopped
 by an ABORT or a failure at once and is idle within 60 clocks. A TRACK of a
 chain whose table is not valid, because an IDENTIFY ended while its fit wrote
 the table, ends with ``ERR_NO_ALIGNMENT`` in phase FIT.
@@ -317,7 +375,8 @@ stays low until the first valid pair that entered after reset reaches the
 output. The chain and ORx inputs are ignored in every clock in which
 ``i_rst_n`` is low. After reset every chain is in bypass with
 both banks empty, REF is marked empty, per-chain alignment is unknown, the
-sequencer is idle and the error log is empty. Control state is reset. LUT,
+sequencer is idle and the error log is empty. In the Small-cell build every
+slope table is marked invalid. Control state is reset. LUT,
 RAM and datapath contents are not, and nothing reads them before they are
 written. The tap line history is reset to zero, so the first output pairs
 after reset are exact.

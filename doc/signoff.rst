@@ -536,8 +536,8 @@ changes.
        ``syn/seq/config.mk``, which still lacks it
    * - ``regs``
      - ``ozk_regs``
-     - 32,319
-     - +936.2 ps
+     - 32,657
+     - +975.4 ps
      - ``i_paddr`` to ``o_apb_lut_wr``, without a register
      - present
    * - ``bin_fit``
