@@ -23,17 +23,6 @@ Features not yet built
        Hold across unit boundaries is not checked, the port-slack models
        ignore input slew and output load, no unit has been placed, and
        ``make pnr`` has not been run.
-   * - Small-cell register fields and slope table access
-     - The slope table of the bin fitter is not mapped to registers, and
-       Small-cell tracking has no amplitude threshold register of its own.
-
-Failing tests
--------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
    * - Test
      - Reason and state
    * - ``observation_budget``
@@ -148,11 +137,15 @@ Weaknesses
    * - Small-cell tracking details
      - If an IDENTIFY ends while the bin fitter writes the slope table, the
        table becomes invalid and TRACK fails with ``ERR_NO_ALIGNMENT`` until
-       the next IDENTIFY. The slope table is not mapped to registers.
-       Tracking shares ``ILC_AMP_THRESHOLD`` with the ILC. A set loaded over
-       APB and committed by VERIFY cannot be tracked, because its theta-valid
-       flag is clear. One Small-cell IDENTIFY showed PHASE_LUT in
-       ``JOB_STATUS``, although the sequencer document says the bin fitter
+       the next IDENTIFY. An IDENTIFY whose candidate is rolled back still
+       replaces the slope table of its chain, so a later TRACK scales its
+       update of the live set with the slope of the rejected fit. The slope
+       window is read-only, so a set loaded over APB has no slope table of
+       its own, and such a set committed by VERIFY cannot be tracked because
+       its theta-valid flag is clear. A Small-cell IDENTIFY shows
+       PHASE_BASELINE in ``JOB_STATUS`` while the bin fitter runs and then
+       PHASE_LUT for a few clocks, and a TRACK shows PHASE_FIT and then
+       PHASE_LUT, although the sequencer document says the bin fitter
        reports PHASE_FIT for its whole run.
    * - Small-cell TRACK scoring
      - ``small_track`` reconstructs the live x as the rotation of the traffic
@@ -194,9 +187,28 @@ Weaknesses
        (``CAP_SLIP_COHERENCE`` = 0xFFFF). The check on such a signal is
        untested.
    * - Arm latency of a DPD enable
-     - The latency from a ``CH_CTRL.DPD_EN`` write to the arm is not
-       specified, so ``identify_swap_strobe`` shows one consistent latency
-       rather than the exact clock on which an arm meets a strobe.
+     - The interface document now gives the clock on which a
+       ``CH_CTRL.DPD_EN`` write arms, but ``identify_swap_strobe`` still
+       checks only that the flip lands on a strobe, not the first strobe the
+       rule allows.
+   * - Error codes only counted
+     - ``ERR_STROBE_TIMEOUT`` and ``ERR_LUT_SATURATED`` are documented as
+       unused and never logged. A change applied on the strobe timeout and a
+       saturated LUT entry are only counted, so the tests print these counts
+       rather than check a log entry or an interrupt.
+   * - Register meetings not tested
+     - No test covers a ``JOB_STATUS`` read right behind a ``JOB_CMD`` write,
+       because the testbench APB master leaves an idle clock between
+       transfers, nor a write with ``PSTRB`` = 0 to ``CH_BRANCH_CFG`` or
+       ``CH_COEFF_MAP``. A job command meeting a timer visit, an APB and a
+       job theta access, a counter clear meeting an event, and several log
+       entries on one clock cannot be placed on one clock from the ports and
+       are not tested.
+   * - Gap and overrange rejections
+     - ``identify_job_errors`` checks only that overrange and gap
+       rejections together reach the reject limit, because it was written
+       while overrange flags of invalid ORx pairs still counted. They are now
+       ignored, so the test could tell the two apart.
    * - Paths between units
      - Paths across unit boundaries are timed at the top level of the full
        build. The worst is +718.4 ps, from ``i_paddr`` through the register

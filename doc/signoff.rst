@@ -469,7 +469,7 @@ changes.
      - +1,028.8 ps
      - the reject count of ``u_capture`` to ``o_cap_reason`` through a
        compare
-     - present
+     - before the latest changes (exact loop gain extremes, slip centre)
    * - ``capture_mem``
      - ``ozk_capture_mem``
      - 37,409
@@ -532,8 +532,7 @@ changes.
      - +1,102.2 ps
      - ``i_bank_status`` to ``u_trial.floor_high_r``, through the select of
        the live bank's peak and a 16 x 16 product
-     - present, measured with ``ozk_fp_add.sv`` added to the source list of
-       ``syn/seq/config.mk``, which still lacks it
+     - present
    * - ``regs``
      - ``ozk_regs``
      - 32,657
@@ -548,7 +547,7 @@ changes.
      - present
 
 Every unit timed here meets 307.2 MHz at the slow corner after synthesis. The
-smallest margin is +936.2 ps, in the register block. The paths marked as
+smallest margin is +975.4 ps, in the register block. The paths marked as
 without a register run from an input port to an output port through logic
 only, so each is charged both port delays. The full build times them again
 across the unit boundaries (see Full build). A check with ``check_setup`` in

@@ -190,6 +190,9 @@ function automatic void unmapped_addresses(ref logic [15:0] addresses[$]);
     if (find_register(16'(addr)) < 0) addresses.push_back(16'(addr));
   end
   for (int addr = 'h1000 + CHAINS * 'h200; addr < 'h4000; addr += 'h100) begin
+    // the slope window of the Small-cell build is mapped
+    if (BUILD == BUILD_SMALL && addr >= int'(WIN_SLOPE_BASE)
+        && addr < int'(WIN_SLOPE_BASE) + int'(WIN_SLOPE_SIZE)) continue;
     addresses.push_back(16'(addr));
     addresses.push_back(16'(addr + 'hFC));
   end

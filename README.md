@@ -97,7 +97,7 @@ identification tests.
 | tracking through PA drift, mu = 1 | restored | within 3 dB of the figure before the drift in 3 rounds, at 60 dB and at 40 dB ORx SNR | `test-track_drift`, `test-track_drift_gain2`, `test-track_drift_snr40` |
 | solver and LUT generator | at most 35,000 clocks | 16,043 clocks worst | `test-solver_unit` |
 | one actuator at 307.2 MHz, ASAP7 slow corner | no negative slack | +1,628.9 ps, 892,630 cells after synthesis | `synth` |
-| every other unit at 307.2 MHz, ASAP7 slow corner | no negative slack | +936.2 ps worst after synthesis (register block), the full tile alone not re-timed on the present RTL | `synth SYNTH_DESIGN=<unit>` |
+| every other unit at 307.2 MHz, ASAP7 slow corner | no negative slack | +975.4 ps worst after synthesis (register block); the full tile alone and the observation unit after its last two changes not re-timed | `synth SYNTH_DESIGN=<unit>` |
 | full Macro build at 307.2 MHz, ASAP7 slow corner | no negative slack | +718.4 ps after synthesis, timed hierarchically against unit models, 5,483,640 cells, 51 RAM macros | `synth-macro` |
 
 Synthesis runs outside CI (`make synth`, `make synth-units`, `make
