@@ -1011,63 +1011,48 @@ def test_half_sample(sim, workdir, rng):
     return "half sample, stored pattern: " + ", ".join(lines)
 
 
-def test_slip_clean(sim, workdir, rng):
-    """A steady delay with D known must keep every repetition."""
+def steady_slip_case(sim, workdir, rng, name, plant_delay, delay, frac_word, centre):
+    """A steady ORx delay with D known, checked around centre, must keep every repetition."""
     log2_n, log2_l = 11, 3
     n, l_reps = 1 << log2_n, 1 << log2_l
-    delay, frac, settle = 14, 0.3, 12
+    settle = 12
     clocks = l_reps * (n // 2 + GAP_CLOCKS) + 300
     signal = band_limited(n, rng)
     entries, ref = ref_preload(signal)
     stim = Stimulus(clocks)
     playback_stimulus(stim, n, start=3, index0=40)
-    orx_from_playback(stim, ref / REF_FULL, 0.9 * np.exp(-2.0j), delay + frac, rng, noise_lsb=2.0)
+    orx_from_playback(stim, ref / REF_FULL, 0.9 * np.exp(-2.0j), plant_delay, rng, noise_lsb=2.0)
     cap_at = 5
-    rule = slip_rule(ref, delay)
+    rule = slip_rule(ref, centre)
     reps, sums, counts, result = model_averaged(stim, cap_at, n, l_reps, settle, 0, 0, None, rule)
     check(result is not None and result[0] == "done", f"model {result} {counts}")
     stim.write(workdir / "stim.hex")
     write_preload(workdir / "preload.hex", entries)
-    run_sim(sim, workdir, "slip_clean", {
-        "log2_n": log2_n, "log2_l": log2_l, "mode": 1, "clocks": clocks, "cap_at": cap_at,
-        "settle": settle, "watchdog": 100000, "limit": 0, "blank": 0, "delay": delay, "known": 1,
-        "preload": len(entries), "dump": n // 8})
-    events = read_events(workdir)
-    check(len(events["done"]) == 1 and events["done"][0][0] - events["base"] == result[1],
-          f"done {events['done']} fail {events['fail']}")
-    compare_obs(read_dump(workdir, n // 8), events["end"][1], sums, n, "slip_clean")
-    check_grants(workdir)
-    return f"steady delay {delay + frac} with D known: {l_reps} of {l_reps} repetitions kept, {n} sums exact"
-
-
-def test_slip_whole(sim, workdir, rng):
-    """A plant at a whole delay with the estimate just under it must keep every repetition."""
-    log2_n, log2_l = 11, 3
-    n, l_reps = 1 << log2_n, 1 << log2_l
-    delay, frac_word, settle = 8, 65520, 12
-    clocks = l_reps * (n // 2 + GAP_CLOCKS) + 300
-    signal = band_limited(n, rng)
-    entries, ref = ref_preload(signal)
-    stim = Stimulus(clocks)
-    playback_stimulus(stim, n, start=3, index0=40)
-    orx_from_playback(stim, ref / REF_FULL, 0.9 * np.exp(-2.0j), delay + 1, rng, noise_lsb=2.0)
-    cap_at = 5
-
-    # the check centres on the nearest whole sample, D + 1 here
-    rule = slip_rule(ref, delay + 1)
-    reps, sums, counts, result = model_averaged(stim, cap_at, n, l_reps, settle, 0, 0, None, rule)
-    check(result is not None and result[0] == "done", f"model {result} {counts}")
-    stim.write(workdir / "stim.hex")
-    write_preload(workdir / "preload.hex", entries)
-    run_sim(sim, workdir, "slip_whole", {
+    run_sim(sim, workdir, name, {
         "log2_n": log2_n, "log2_l": log2_l, "mode": 1, "clocks": clocks, "cap_at": cap_at,
         "settle": settle, "watchdog": 100000, "limit": 0, "blank": 0, "delay": delay,
         "frac": frac_word, "known": 1, "preload": len(entries), "dump": n // 8})
     events = read_events(workdir)
     check(len(events["done"]) == 1 and events["done"][0][0] - events["base"] == result[1],
           f"done {events['done']} fail {events['fail']}")
-    compare_obs(read_dump(workdir, n // 8), events["end"][1], sums, n, "slip_whole")
+    compare_obs(read_dump(workdir, n // 8), events["end"][1], sums, n, name)
     check_grants(workdir)
+    return l_reps, n
+
+
+def test_slip_clean(sim, workdir, rng):
+    """A steady delay with D known must keep every repetition."""
+    delay, frac = 14, 0.3
+    l_reps, n = steady_slip_case(sim, workdir, rng, "slip_clean", delay + frac, delay, 0, delay)
+    return f"steady delay {delay + frac} with D known: {l_reps} of {l_reps} repetitions kept, {n} sums exact"
+
+
+def test_slip_whole(sim, workdir, rng):
+    """A plant at a whole delay with the estimate just under it must keep every repetition.
+
+    The check centres on the nearest whole sample, D + 1 here."""
+    delay, frac_word = 8, 65520
+    l_reps, _ = steady_slip_case(sim, workdir, rng, "slip_whole", delay + 1, delay, frac_word, delay + 1)
     return (f"plant at {delay + 1} with D = {delay} and a fraction of {frac_word / 65536:.5f}: "
             f"{l_reps} of {l_reps} repetitions kept")
 
