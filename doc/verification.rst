@@ -1051,11 +1051,12 @@ identify_modes         Selection and source changes with every DAC pair scored a
                        bit-exact actuator model, described under "Mode changes" below.
 track_timeout          IDENTIFY to a commit (L = 1, K = 2), then TRACK with ``MARGIN`` =
                        0xFFFF and ``STROBE_TIMEOUT`` = 20,000, with the slot strobes stopped
-                       once PHASE_SOLVE is seen. The trial flip and the rollback can then only
-                       be applied by the timeout. The job must end with ERR_NOT_BETTER,
-                       JOB_ERROR and one ERR_NOT_BETTER entry in PHASE_DECIDE,
-                       ``CH_TIMEOUT_COUNT`` must move by 2, and the live selection, bank
-                       states, owners, theta and one traffic period must be as before.
+                       once PHASE_SOLVE is seen. The five flips of the pooled segments and the
+                       rollback can then only be applied by the timeout. The job must end with
+                       ERR_NOT_BETTER within (6 + 2) timeouts and 100,000 clocks, with JOB_ERROR
+                       and one ERR_NOT_BETTER entry in PHASE_DECIDE, ``CH_TIMEOUT_COUNT`` must
+                       move by 6, and the live selection, bank states, owners, theta and one
+                       traffic period must be as before.
 =====================  ========================================================================
 
 Plant's true delay
@@ -1466,7 +1467,7 @@ entered, under bypass, bank 0 and bank 1. The checks are:
        entry, T within 256 + W + R with ``STROBE_TIMEOUT`` of 20,000, and
        the live selection, bank states, owners, theta and one traffic period
        as before (``identify_abort_phases``). A TRACK that rolls back by
-       itself with the strobes stopped, so that both flips wait for the
+       itself with the strobes stopped, so that all six flips wait for the
        timeout (``track_timeout``).
 
 ================================  =========================================================
@@ -1480,8 +1481,8 @@ Test                              Measured
                                   pass rule, 768 of 768 candidate nodes equal to the LUT
                                   generator. Jobs ended ERR_NOT_BETTER, ERR_NONE and
                                   ERR_NOT_BETTER.
-``track_timeout``                 ERR_NOT_BETTER, ``CH_TIMEOUT_COUNT`` moved by 2, the job
-                                  ended 58,341 clocks after the strobes stopped, live set kept
+``track_timeout``                 ERR_NOT_BETTER, ``CH_TIMEOUT_COUNT`` moved by 6, the job
+                                  ended 153,864 clocks after the strobes stopped, live set kept
 ================================  =========================================================
 
 The DAC output of the chain carries 10 to 12 invalid pairs at every start of

@@ -1,7 +1,9 @@
   // TRACK whose slot strobes stop once its fit has started. No candidate can
-  // win, so the trial flip and the rollback both wait for the strobe
-  // timeout, and the job must still end with the live set back in place.
+  // win, so the five flips of the pooled segments and the rollback all wait
+  // for the strobe timeout, and the job must still end with the live set back
+  // in place.
   localparam int STOPPED_STROBE_TIMEOUT = 20000;
+  localparam int TRACK_FLIPS = 6;
 
   task automatic test_track_timeout();
     err_e result;
@@ -33,7 +35,7 @@
         stopped_cycle = cycle;
       end
     join_none
-    wait_job(4 * STOPPED_STROBE_TIMEOUT + 100000, 1'b1, result);
+    wait_job((TRACK_FLIPS + 2) * STOPPED_STROBE_TIMEOUT + 100000, 1'b1, result);
     strobe_stop_phase = -1;
     reg_read(chain_reg(chain, CH_TIMEOUT_COUNT), timeouts_after);
     info("track_timeout", $sformatf("%0d %0d %0d %0d %0d", result, stopped_cycle, job_end_cycle,
@@ -48,9 +50,9 @@
     if (count != 1 || !log_has(ERR_NOT_BETTER, PHASE_DECIDE)) begin
       fail($sformatf("%0d ERR_NOT_BETTER log entries, expected one in PHASE_DECIDE", count));
     end
-    if (timeouts_after - timeouts_before != 2) begin
-      fail($sformatf("CH_TIMEOUT_COUNT moved by %0d, expected 2 (trial flip and rollback)",
-                     timeouts_after - timeouts_before));
+    if (timeouts_after - timeouts_before != TRACK_FLIPS) begin
+      fail($sformatf("CH_TIMEOUT_COUNT moved by %0d, expected %0d (five segment flips and the rollback)",
+                     timeouts_after - timeouts_before, TRACK_FLIPS));
     end
 
     // strobes back, then the chain must be as before the job
