@@ -59,11 +59,11 @@ Checks that fail or do not run
        about half a million gates. Layout of the full design is not expected
        to be feasible in the reference flow without reduced sizes.
    * - CI run time
-     - ``.ci/run`` took 30 minutes 20 seconds in a fresh clone on 8 cores
-       (``make test`` 737 s with 63 tests, ``make mutants`` 1,077 s with all
-       30 rows), against the ten-minute aim. One top-level harness build per
-       shipped build brought the test step down per test, but the number of
-       tests and mutant rows has grown.
+     - ``.ci/run`` took 36 minutes 26 seconds in a fresh clone on 8 cores
+       (``make test`` 950 s with 88 tests on 4 jobs, ``make mutants``
+       1,230 s with all 30 rows), against the half-hour aim. The rows of the
+       register block each rebuild the top-level harness and take about
+       450 s.
    * - Sequencer testbench cycle limit
      - The watchdog of ``test-seq_unit`` was raised from 400,000 to 2,000,000
        clocks when the ABORT sweep over every phase of IDENTIFY and TRACK was

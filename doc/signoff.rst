@@ -465,11 +465,11 @@ changes.
      - RTL timed
    * - ``observation``
      - ``ozk_observation``
-     - 736,680
-     - +1,028.8 ps
+     - 734,019
+     - +1,009.7 ps
      - the reject count of ``u_capture`` to ``o_cap_reason`` through a
        compare
-     - before the latest changes (exact loop gain extremes, slip centre)
+     - present
    * - ``capture_mem``
      - ``ozk_capture_mem``
      - 37,409
@@ -771,8 +771,8 @@ any target failed.
 Results
 -------
 
-The table gives one run of ``.ci/run`` in a fresh clone on 8 cores, with two
-unit syntheses running beside it. ``make lint`` and ``make elab`` run in the
+The table gives one run of ``.ci/run`` in a fresh clone on 8 cores, with one
+unit synthesis running beside it. ``make lint`` and ``make elab`` run in the
 background during ``make test``, so their times overlap it.
 
 .. list-table::
@@ -785,26 +785,29 @@ background during ``make test``, so their times overlap it.
      - both builds clean
      - 13 s
    * - ``make test``
-     - 63 passed, 0 failed, with ``observation_budget``,
-       ``identify_align_sweep``, ``identify_align_loop40``,
-       ``identify_auto_step``, ``identify_peak_full``,
-       ``identify_peak_backoff``, ``identify_low_drive`` and
-       ``identify_track_noisy`` reported as listed known failures
-     - 737 s
+     - 87 passed, 0 failed, with ``observation_budget`` reported as a listed
+       known failure
+     - 950 s
    * - ``make elab``
      - both builds clean
-     - 39 s
+     - 37 s
    * - ``make mutants``
-     - all 30 rows of the ten units: 27 killed, M05 and M17 waived as
-       equivalent, M18 proved equivalent by ``make mutants-eqy``
-     - 1,077 s
+     - all 30 rows of the ten units: 26 killed, M05 and M17 waived as
+       equivalent, M18 proved equivalent by ``make mutants-eqy``, and M27
+       survived, because the register test had lost its check of a
+       ``DISCARD`` written without byte 0 when it was rewritten to read its
+       table from the register description. The check was put back after
+       this run (see below).
+     - 1,230 s
 
-The whole run took 30 minutes 20 seconds, over the ten-minute aim. The
-mutant step is the larger part, because every row rebuilds and reruns its
-unit's tests, and the sequencer test alone now runs an ABORT sweep of about
-1.3 million clocks. Two tests were added after this run
-(``top_small_reset`` and ``top_small_reset_random``), and they pass on their
-own. ``make synth`` was run by hand on every unit (see Unit timing), ``make
-pnr`` has not been run on a project design, and ``make formal`` is not yet
-part of CI because the peak-limiter proof does not close. Coverage is not
+The whole run took 36 minutes 26 seconds and failed on M27, over the
+half-hour aim that applies once every unit runs at the top level. After it,
+the ``DISCARD`` check was restored in ``test-top_regs``, and that test and
+the three register rows of the mutant table (``scripts/mutants.py run
+--units regs``) were run again on their own. The mutant step is the larger part, because every
+row rebuilds and reruns its unit's tests, and the rows of the register block
+rebuild the top-level harness. ``make synth`` was run by hand on every unit
+and ``make synth-macro`` step by step (see Unit timing and Full build),
+``make pnr`` has not been run on a project design, and ``make formal`` is not
+yet part of CI because the peak-limiter proof does not close. Coverage is not
 measured yet.

@@ -136,7 +136,11 @@ task automatic check_bank_windows(input int c, inout int worst_read);
   refused_write(lut_addr, ~word, 4'b1100, ERR_REFUSED_WRITE, c);
   expect_read({name, " LUT node after a partial write"}, lut_addr, word);
 
-  // discard empties the bank again
+  // discard acts only with its byte strobed, then empties the bank again
+  u_apb.write(chain_reg(c, CH_CTRL), 32'h2, 4'b1110);
+  expect_read({name, "_STATUS after DISCARD without its byte"}, chain_reg(c, CH_STATUS),
+              32'(shadow) << 14 | 32'(BANK_LOADED) << (4 + 2 * shadow)
+              | 32'(OWNER_APB) << (8 + 2 * shadow));
   u_apb.write(chain_reg(c, CH_CTRL), 32'h2);
   expect_read({name, "_STATUS after DISCARD"}, chain_reg(c, CH_STATUS), 32'(shadow) << 14);
   expect_read({name, " theta after DISCARD"}, theta_addr, 32'h0);

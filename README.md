@@ -86,18 +86,18 @@ identification tests.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| actuator NMSE against a double-precision model of the same LUTs | -60 dB or better | -64.2 dB (unit), -60.7 dB (top level after identification), -78.9 dB (Small-cell) | `test-actuator_nmse`, `test-identify_bitexact`, `test-small_identify` |
+| actuator NMSE against a double-precision model of the same LUTs | -60 dB or better | -64.2 dB (unit), -60.6 dB (top level after identification), -78.9 dB (Small-cell) | `test-actuator_nmse`, `test-identify_bitexact`, `test-small_identify` |
 | forward latency | at most 32 clocks | 28 clocks in every chain and mode of both builds | `test-actuator_bitexact`, `test-top_bypass`, `test-small_swaps` |
-| closed-loop NMSE at 40 dB ORx SNR (K = 6, L = 8), alignment programmed | -40 dB or better | -56.8 dB linear law, -57.3 dB gain law, -67.9 dB Small-cell | `test-identify_linear`, `test-identify_gain`, `test-small_identify` |
-| closed-loop NMSE at 40 dB ORx SNR, alignment estimated, scored at the plant's true delay | -40 dB or better | -53.2 dB (-45.7 dB with the peak at full scale, -56.5 dB with the peak 20 dB below it) | `test-identify_align_loop40`, `test-identify_peak_full`, `test-identify_peak_backoff` |
-| closed-loop NMSE at 20 dB ORx SNR, L = 64, alignment estimated | at most 3 dB worse than at 40 dB | -53.1 dB, 0.08 dB worse than the 40 dB run | `test-identify_align_loop20` |
+| closed-loop NMSE at 40 dB ORx SNR (K = 6, L = 8), alignment programmed | -40 dB or better | -57.1 dB linear law, -57.2 dB gain law, -67.9 dB Small-cell | `test-identify_linear`, `test-identify_gain`, `test-small_identify` |
+| closed-loop NMSE at 40 dB ORx SNR, alignment estimated, scored at the plant's true delay | -40 dB or better | -55.1 dB (-45.6 dB with the peak at full scale, -56.7 dB with the peak 20 dB below it) | `test-identify_align_loop40`, `test-identify_peak_full`, `test-identify_peak_backoff` |
+| closed-loop NMSE at 20 dB ORx SNR, L = 64, alignment estimated | at most 3 dB worse than at 40 dB | -55.1 dB, 0.03 dB better than the 40 dB run | `test-identify_align_loop20` |
 | identification of one chain, N = 8,192, K = 8, L = 16, alignment estimated | at most 800,000 clocks | 740,307 clocks | `test-identify_clocks` |
 | averaging gain on noise only, L = 1 to 64 | 10 log10(L) within 0.5 dB | worst deviation 0.06 dB, 18.11 dB at L = 64 | `test-identify_noise_gain` |
 | fractional delay estimate over [0, 1) | within 0.005 samples | 0.0009 samples (unit level), 0.0028 samples at the top level | `test-observation_align`, `test-identify_align_sweep` |
 | tracking through PA drift, mu = 1 | restored | within 3 dB of the figure before the drift in 3 rounds, at 60 dB and at 40 dB ORx SNR | `test-track_drift`, `test-track_drift_gain2`, `test-track_drift_snr40` |
 | solver and LUT generator | at most 35,000 clocks | 16,043 clocks worst | `test-solver_unit` |
 | one actuator at 307.2 MHz, ASAP7 slow corner | no negative slack | +1,628.9 ps, 892,630 cells after synthesis | `synth` |
-| every other unit at 307.2 MHz, ASAP7 slow corner | no negative slack | +975.4 ps worst after synthesis (register block); the full tile alone and the observation unit after its last two changes not re-timed | `synth SYNTH_DESIGN=<unit>` |
+| every other unit at 307.2 MHz, ASAP7 slow corner | no negative slack | +975.4 ps worst after synthesis (register block); the full tile alone not re-timed on the present RTL | `synth SYNTH_DESIGN=<unit>` |
 | full Macro build at 307.2 MHz, ASAP7 slow corner | no negative slack | +718.4 ps after synthesis, timed hierarchically against unit models, 5,483,640 cells, 51 RAM macros | `synth-macro` |
 
 Synthesis runs outside CI (`make synth`, `make synth-units`, `make
