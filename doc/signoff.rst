@@ -802,9 +802,10 @@ background during ``make test``, so their times overlap it.
 
 The whole run took 36 minutes 26 seconds and failed on M27, over the
 half-hour aim that applies once every unit runs at the top level. After it,
-the ``DISCARD`` check was restored in ``test-top_regs``, and that test and
-the three register rows of the mutant table (``scripts/mutants.py run
---units regs``) were run again on their own. The mutant step is the larger part, because every
+the ``DISCARD`` check was restored in ``test-top_regs``. That test passes on
+the design, and with M27 applied to a copy of the repository it fails on the
+check, so M27 is killed. The other mutant rows were not run again after
+this change. The mutant step is the larger part, because every
 row rebuilds and reruns its unit's tests, and the rows of the register block
 rebuild the top-level harness. ``make synth`` was run by hand on every unit
 and ``make synth-macro`` step by step (see Unit timing and Full build),
