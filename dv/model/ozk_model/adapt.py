@@ -179,7 +179,7 @@ def pass_gain_extremes(y_norm, ref, threshold):
     y_norm = np.asarray(y_norm)
     ref = np.asarray(ref)
     y16 = (y_norm.real.astype(np.int64) >> 2) + 1j * (y_norm.imag.astype(np.int64) >> 2)
-    g = np.sum(y16 * np.conj(ref)) / np.sum(np.abs(ref) ** 2) * (32768 / 16384)
+    g = complex_gain(y16 / 16384.0, ref / 32768.0)
     ref_mag = np.abs(ref)
     use = ref_mag >= threshold
     if not np.any(use):
