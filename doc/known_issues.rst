@@ -166,9 +166,6 @@ Weaknesses
        against an independent value, and in ``identify_track_noisy`` the
        noise energy comes from the 40 dB identification, far below the
        20 dB noise of the TRACK.
-   * - Sequencer file size
-     - ``ozk_seq.sv`` (about 1,100 lines) and ``ozk_seq_trial.sv`` (about
-       700 lines) are past the 600-line guide for splitting a module.
    * - Mutant line kept verbatim
      - ``ozk_obs_slip.sv`` assigns ``limit_msb`` and ``center_msb`` from their
        registers only so that the line of mutant M23 keeps its text.

@@ -10,29 +10,38 @@ the outcome in ``JOB_STATUS``, ``JOB_CLOCKS``, the error log and the
 interrupt. It also holds the owner tag of REF and starts the automatic
 tracking and monitoring visits.
 
-==================  ==========================================================
-Module              Function
-==================  ==========================================================
-``ozk_seq``         command intake, start checks, main job sequence, unwind,
-                    status and log
-``ozk_seq_own``     REF owner tag, parameters latched at the job start,
-                    measured alignment and step of the job
-``ozk_seq_score``   capture-and-score steps: own REF capture, baseline and
-                    live capture with their NMSE or tracking pass, NMSE alarm
-``ozk_seq_ilc``     init pass and the K iterations of an identification
-``ozk_seq_trial``   trial swap, verification captures, pooled live segments,
-                    noise energy and verified peak of each chain, decision,
-                    commit or rollback
-``ozk_seq_fit``     correlator passes, solve and LUT build, theta port of the
-                    solver and the LUT generator (Macro build only)
-``ozk_seq_decide``  FP32 comparison ``a * b * m <= c * d``
-``ozk_seq_timer``   interval timer and choice of the chain to visit
-==================  ==========================================================
+======================  ======================================================
+Module                  Function
+======================  ======================================================
+``ozk_seq``             selected chain view, leaves and their connections
+``ozk_seq_job``         command intake, start checks, main job sequence,
+                        unwind and restore, phase of the job
+``ozk_seq_steps``       ILC and score leaves, the decision unit and its
+                        operands, merge of the bank, capture and pass requests
+``ozk_seq_report``      ``JOB_STATUS``, ``JOB_CLOCKS``, log entries, answer
+                        pulses, NMSE registers and NMSE alarm
+``ozk_seq_own``         REF owner tag, parameters latched at the job start,
+                        measured alignment and step of the job
+``ozk_seq_score``       capture-and-score steps: own REF capture, baseline and
+                        live capture with their NMSE or tracking pass, NMSE
+                        alarm
+``ozk_seq_ilc``         init pass and the K iterations of an identification
+``ozk_seq_trial``       pooled norms, noise energy and verified peak of each
+                        chain, NMSE reports and decision operands of the trial
+``ozk_seq_trial_ctrl``  trial swap, verification captures, pooled live
+                        segments, decision request, commit or rollback
+``ozk_seq_fit``         correlator passes, solve and LUT build, theta port of
+                        the solver and the LUT generator (Macro build only)
+``ozk_seq_decide``      FP32 comparison ``a * b * m <= c * d``
+``ozk_seq_timer``       interval timer and choice of the chain to visit
+======================  ======================================================
 
 The main sequence starts one leaf at a time with a start pulse and waits for
 its done or fail pulse, which carries an error code and the phase it
 happened in. ``ozk_seq_score`` takes the answers of the capture and the pass
 as ``seq_answer_t`` (busy, done, fail and code) of the package.
+``ozk_seq_job`` sends its start and stop pulses as ``seq_order_t`` and sees
+each leaf as ``seq_leaf_t`` (busy, done, fail, code and phase).
 
 Jobs
 ----

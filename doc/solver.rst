@@ -16,16 +16,18 @@ All solver arithmetic runs on one pipelined complex multiply-accumulate unit
 The Gram store is one single-port RAM behind ``ozk_ram_sp``. Shared types
 are in ``ozk_solver_pkg``.
 
-===========================  ==============================================================
+===========================  ===============================================================================================
 Module                       Function
-===========================  ==============================================================
+===========================  ===============================================================================================
 ``ozk_solver``               Gram store, arithmetic units, result writes and ports
-``ozk_solver_seq``           schedule, one slot a clock to the multiply-accumulate unit
+``ozk_solver_seq``           schedule registers, pending scale slots, one slot a clock to the multiply-accumulate unit
+``ozk_solver_seq_factor``    schedule of the trace, loading, rows of U, pivots and condition estimate
+``ozk_solver_seq_solve``     schedule of the substitutions, tracking update, norm check and theta output
 ``ozk_solver_factor``        loading, pivot check, pivot extremes and reciprocal table
 ``ozk_solver_substitution``  values of the substitutions waiting for their scale or step
 ``ozk_solver_check``         column exponents, unscaling of theta, estimate and norm status
 ``ozk_solver_theta``         live theta reads of the tracking update and the output index
-===========================  ==============================================================
+===========================  ===============================================================================================
 
 FP32 arithmetic
 ---------------

@@ -60,6 +60,8 @@ rtl/ozk_solver_factor.sv
 rtl/ozk_solver_substitution.sv
 rtl/ozk_solver_theta.sv
 rtl/ozk_solver_check.sv
+rtl/ozk_solver_seq_factor.sv
+rtl/ozk_solver_seq_solve.sv
 rtl/ozk_solver_seq.sv
 rtl/ozk_solver.sv
 rtl/ozk_lut_gen.sv
@@ -71,11 +73,15 @@ rtl/ozk_corr_tile.sv
 rtl/ozk_correlator.sv
 rtl/ozk_seq_timer.sv
 rtl/ozk_seq_ilc.sv
+rtl/ozk_seq_trial_ctrl.sv
 rtl/ozk_seq_trial.sv
 rtl/ozk_seq_score.sv
 rtl/ozk_seq_own.sv
 rtl/ozk_seq_decide.sv
 rtl/ozk_seq_fit.sv
+rtl/ozk_seq_job.sv
+rtl/ozk_seq_steps.sv
+rtl/ozk_seq_report.sv
 rtl/ozk_seq.sv
 rtl/ozk_dpd.sv
 rtl/ozk_dpd_macro.sv

@@ -60,10 +60,14 @@ rtl/ozk_bin_node.sv
 rtl/ozk_bin_fit.sv
 rtl/ozk_seq_timer.sv
 rtl/ozk_seq_ilc.sv
+rtl/ozk_seq_trial_ctrl.sv
 rtl/ozk_seq_trial.sv
 rtl/ozk_seq_score.sv
 rtl/ozk_seq_own.sv
 rtl/ozk_seq_decide.sv
+rtl/ozk_seq_job.sv
+rtl/ozk_seq_steps.sv
+rtl/ozk_seq_report.sv
 rtl/ozk_seq.sv
 rtl/ozk_dpd.sv
 rtl/ozk_dpd_small.sv

@@ -118,15 +118,15 @@ package ozk_pkg;
 
   // playback into the actuator input, shared by all chains
   typedef struct packed {
-    logic valid;
-    logic first;
+    logic  valid;
+    logic  first;
     pair_t pair;
   } play_stream_t;
 
   // chain input tap towards the capture controller
   typedef struct packed {
-    logic valid;
-    logic slot;
+    logic  valid;
+    logic  slot;
     pair_t pair;
   } tap_stream_t;
 
@@ -185,15 +185,15 @@ package ozk_pkg;
   } cap_rsp_t;
 
   typedef enum logic [3:0] {
-    CLIENT_PLAYBACK  = 4'd0,
+    CLIENT_PLAYBACK   = 4'd0,
     CLIENT_CAPTURE_RD = 4'd1,
     CLIENT_CAPTURE_WR = 4'd2,
-    CLIENT_COND_REF  = 4'd3,
-    CLIENT_COND_PLAY = 4'd4,
-    CLIENT_COND_OBS  = 4'd5,
-    CLIENT_PASS_WR   = 4'd6,
-    CLIENT_APB       = 4'd7,
-    CLIENT_CORR      = 4'd8
+    CLIENT_COND_REF   = 4'd3,
+    CLIENT_COND_PLAY  = 4'd4,
+    CLIENT_COND_OBS   = 4'd5,
+    CLIENT_PASS_WR    = 4'd6,
+    CLIENT_APB        = 4'd7,
+    CLIENT_CORR       = 4'd8
   } cap_client_e;
   localparam int CAP_CLIENTS = 9;
 
@@ -257,7 +257,7 @@ package ozk_pkg;
   typedef struct packed {
     logic [15:0] settle;
     logic [31:0] watchdog;
-    logic [7:0] reject_limit;
+    logic [7:0]  reject_limit;
     logic [31:0] blank_threshold;
     logic [15:0] slip_coherence;
   } cap_cfg_t;
@@ -337,44 +337,44 @@ package ozk_pkg;
 
   // job phases, reported in status and in the error log
   typedef enum logic [3:0] {
-    PHASE_IDLE       = 4'd0,
-    PHASE_REF        = 4'd1,
-    PHASE_SETTLE     = 4'd2,
-    PHASE_INIT       = 4'd3,
-    PHASE_CAPTURE    = 4'd4,
-    PHASE_ALIGN      = 4'd5,
-    PHASE_UPDATE     = 4'd6,
-    PHASE_FIT        = 4'd7,
-    PHASE_SOLVE      = 4'd8,
-    PHASE_LUT        = 4'd9,
-    PHASE_BASELINE   = 4'd10,
-    PHASE_TRIAL      = 4'd11,
-    PHASE_VERIFY     = 4'd12,
-    PHASE_DECIDE     = 4'd13,
-    PHASE_RESTORE    = 4'd14
+    PHASE_IDLE     = 4'd0,
+    PHASE_REF      = 4'd1,
+    PHASE_SETTLE   = 4'd2,
+    PHASE_INIT     = 4'd3,
+    PHASE_CAPTURE  = 4'd4,
+    PHASE_ALIGN    = 4'd5,
+    PHASE_UPDATE   = 4'd6,
+    PHASE_FIT      = 4'd7,
+    PHASE_SOLVE    = 4'd8,
+    PHASE_LUT      = 4'd9,
+    PHASE_BASELINE = 4'd10,
+    PHASE_TRIAL    = 4'd11,
+    PHASE_VERIFY   = 4'd12,
+    PHASE_DECIDE   = 4'd13,
+    PHASE_RESTORE  = 4'd14
   } phase_e;
 
   // error log codes
   typedef enum logic [4:0] {
-    ERR_NONE          = 5'd0,
-    ERR_BUSY          = 5'd1,
-    ERR_REFUSED_WRITE = 5'd2,
-    ERR_OWNED_STORE   = 5'd3,
-    ERR_NO_COMMITTED  = 5'd4,
-    ERR_CAP_REJECTS   = 5'd5,
-    ERR_CAP_WATCHDOG  = 5'd6,
-    ERR_OUT_OF_WINDOW = 5'd7,
-    ERR_DIVERGED      = 5'd8,
-    ERR_PIVOT         = 5'd9,
-    ERR_CONDITION     = 5'd10,
-    ERR_NORM          = 5'd11,
-    ERR_NOT_BETTER    = 5'd12,
-    ERR_ABORTED       = 5'd13,
+    ERR_NONE           = 5'd0,
+    ERR_BUSY           = 5'd1,
+    ERR_REFUSED_WRITE  = 5'd2,
+    ERR_OWNED_STORE    = 5'd3,
+    ERR_NO_COMMITTED   = 5'd4,
+    ERR_CAP_REJECTS    = 5'd5,
+    ERR_CAP_WATCHDOG   = 5'd6,
+    ERR_OUT_OF_WINDOW  = 5'd7,
+    ERR_DIVERGED       = 5'd8,
+    ERR_PIVOT          = 5'd9,
+    ERR_CONDITION      = 5'd10,
+    ERR_NORM           = 5'd11,
+    ERR_NOT_BETTER     = 5'd12,
+    ERR_ABORTED        = 5'd13,
     ERR_STROBE_TIMEOUT = 5'd14,
-    ERR_LUT_SATURATED = 5'd15,
-    ERR_NO_REF        = 5'd16,
-    ERR_NO_ALIGNMENT  = 5'd17,
-    ERR_LOW_DRIVE     = 5'd18
+    ERR_LUT_SATURATED  = 5'd15,
+    ERR_NO_REF         = 5'd16,
+    ERR_NO_ALIGNMENT   = 5'd17,
+    ERR_LOW_DRIVE      = 5'd18
   } err_e;
 
   // per-chain bank manager status
@@ -564,5 +564,57 @@ package ozk_pkg;
     logic fail;
     err_e err;
   } seq_answer_t;
+
+  // trial leaf of the sequencer, live segments of each set in TRACK
+  localparam int TRIAL_SEGMENTS = 8;
+  localparam int TRIAL_SEG_W = 3;
+
+  typedef enum logic [4:0] {
+    TR_IDLE        = 5'd0,
+    TR_NEXT        = 5'd1,
+    TR_ARM         = 5'd2,
+    TR_ARM_WAIT    = 5'd3,
+    TR_RUN         = 5'd4,
+    TR_BACK        = 5'd5,
+    TR_BACK_WAIT   = 5'd6,
+    TR_BACK_RUN    = 5'd7,
+    TR_CAP         = 5'd8,
+    TR_CAP_RUN     = 5'd9,
+    TR_NMSE        = 5'd10,
+    TR_NMSE_RUN    = 5'd11,
+    TR_POOL        = 5'd12,
+    TR_POOL_RUN    = 5'd13,
+    TR_NOISE       = 5'd14,
+    TR_NOISE_ADD   = 5'd15,
+    TR_NOISE_MUL   = 5'd16,
+    TR_CORRECT     = 5'd17,
+    TR_CORRECT_RUN = 5'd18,
+    TR_REPORT_LIVE = 5'd19,
+    TR_REPORT_CAND = 5'd20,
+    TR_DECIDE      = 5'd21,
+    TR_DECIDE_RUN  = 5'd22,
+    TR_COMMIT      = 5'd23,
+    TR_COMMIT_RUN  = 5'd24
+  } trial_state_e;
+
+  // orders of the job sequence to its step leaves
+  typedef struct packed {
+    logic ilc_start;
+    logic ilc_stop;
+    logic score_start;
+    seq_step_e score_step;
+    logic score_stop;
+    logic trial_start;
+    logic trial_stop;
+  } seq_order_t;
+
+  // state of a step leaf as the job sequence sees it
+  typedef struct packed {
+    logic   busy;
+    logic   done;
+    logic   fail;
+    err_e   err;
+    phase_e phase;
+  } seq_leaf_t;
 
 endpackage

@@ -70,54 +70,9 @@ module ozk_seq_trial
     input  logic  i_decide_pass
 );
 
-  // live segments of each set in TRACK
-  localparam int SEGMENTS = 8;
-  localparam int SEG_W = 3;
+  localparam int SEG_W = TRIAL_SEG_W;
   localparam int LIVE = 0;
   localparam int CAND = 1;
-
-  typedef enum logic [4:0] {
-    TR_IDLE        = 5'd0,
-    TR_NEXT        = 5'd1,
-    TR_ARM         = 5'd2,
-    TR_ARM_WAIT    = 5'd3,
-    TR_RUN         = 5'd4,
-    TR_BACK        = 5'd5,
-    TR_BACK_WAIT   = 5'd6,
-    TR_BACK_RUN    = 5'd7,
-    TR_CAP         = 5'd8,
-    TR_CAP_RUN     = 5'd9,
-    TR_NMSE        = 5'd10,
-    TR_NMSE_RUN    = 5'd11,
-    TR_POOL        = 5'd12,
-    TR_POOL_RUN    = 5'd13,
-    TR_NOISE       = 5'd14,
-    TR_NOISE_ADD   = 5'd15,
-    TR_NOISE_MUL   = 5'd16,
-    TR_CORRECT     = 5'd17,
-    TR_CORRECT_RUN = 5'd18,
-    TR_REPORT_LIVE = 5'd19,
-    TR_REPORT_CAND = 5'd20,
-    TR_DECIDE      = 5'd21,
-    TR_DECIDE_RUN  = 5'd22,
-    TR_COMMIT      = 5'd23,
-    TR_COMMIT_RUN  = 5'd24
-  } trial_state_e;
-
-  trial_state_e state_r, state_nxt;
-  logic stop_r, stop_nxt;
-  logic pooled_r;
-  logic verified_r, verified_nxt;
-  logic commit_r, commit_nxt;
-  logic low_drive_r, low_drive_nxt;
-  logic peak_ok_r;
-  logic done_r, done_nxt;
-  logic fail_r, fail_nxt;
-  err_e err_r, err_nxt;
-  logic [SEG_W-1:0] seg_r, seg_nxt;
-  logic cand_on_r, cand_on_nxt;
-  logic want_cand;
-  logic op_pending;
 
   // FP32 units: two adders for the pools and the noise correction, one
   // multiplier for the noise energy and its uncertainty
@@ -142,258 +97,63 @@ module ozk_seq_trial
   fp32_t noise_count_r;
   logic pool_cand_r;
 
-  assign op_pending = state_r == TR_ARM_WAIT || state_r == TR_BACK_WAIT || state_r == TR_COMMIT_RUN;
+  trial_state_e state_r;
+  logic stop_nxt;
+  logic pooled_r;
+  logic peak_ok_r;
+  logic [SEG_W-1:0] seg_r;
+  logic cand_on_r;
+  logic want_cand;
 
-  // segments 0, 3, 4 and 7 score the candidate, 1, 2, 5 and 6 the live set
-  assign want_cand = !pooled_r || seg_r[0] == seg_r[1];
+  ozk_seq_trial_ctrl u_ctrl (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (i_start),
+      .i_stop         (i_stop),
+      .i_pooled       (i_pooled),
+      .o_busy         (o_busy),
+      .o_done         (o_done),
+      .o_commit       (o_commit),
+      .o_fail         (o_fail),
+      .o_err          (o_err),
+      .o_phase        (o_phase),
+      .o_verified     (o_verified),
+      .o_low_drive    (o_low_drive),
+      .i_log2_l       (i_log2_l),
+      .i_shadow_open  (i_shadow_open),
+      .i_writing      (i_writing),
+      .i_running      (i_running),
+      .i_live_restored(i_live_restored),
+      .o_bank_op      (o_bank_op),
+      .i_bank_op_done (i_bank_op_done),
+      .i_bank_op_ok   (i_bank_op_ok),
+      .o_cap_start    (o_cap_start),
+      .o_single       (o_single),
+      .i_cap_busy     (i_cap_busy),
+      .i_cap_done     (i_cap_done),
+      .i_cap_fail     (i_cap_fail),
+      .i_cap_err      (i_cap_err),
+      .o_pass_start   (o_pass_start),
+      .i_pass_busy    (i_pass_busy),
+      .i_pass_done    (i_pass_done),
+      .i_pass_fail    (i_pass_fail),
+      .i_pass_err     (i_pass_err),
+      .o_decide_start (o_decide_start),
+      .i_decide_done  (i_decide_done),
+      .i_decide_pass  (i_decide_pass),
+      .o_state        (state_r),
+      .o_stopping     (stop_nxt),
+      .o_pooled       (pooled_r),
+      .o_seg          (seg_r),
+      .o_cand_on      (cand_on_r),
+      .o_want_cand    (want_cand),
+      .o_add_valid    (add_valid),
+      .i_sum_ready    (sum_ready),
+      .i_product_valid(product_valid),
+      .i_peak_ok      (peak_ok_r)
+  );
 
-  always_comb begin
-    state_nxt = state_r;
-    stop_nxt = stop_r || (i_stop && state_r != TR_IDLE);
-    verified_nxt = verified_r;
-    commit_nxt = commit_r;
-    low_drive_nxt = low_drive_r;
-    done_nxt = 1'b0;
-    fail_nxt = 1'b0;
-    err_nxt = err_r;
-    seg_nxt = seg_r;
-    cand_on_nxt = cand_on_r;
-    o_bank_op = BANK_OP_NONE;
-    o_cap_start = 1'b0;
-    o_pass_start = 1'b0;
-    o_decide_start = 1'b0;
-    add_valid = 1'b0;
 
-    case (state_r)
-      TR_IDLE: begin
-        stop_nxt = 1'b0;
-        if (i_start) begin
-          verified_nxt = 1'b0;
-          commit_nxt = 1'b0;
-          low_drive_nxt = 1'b0;
-          seg_nxt = '0;
-          cand_on_nxt = 1'b0;
-          state_nxt = TR_NEXT;
-        end
-      end
-
-      TR_NEXT: begin
-        if (want_cand && !cand_on_r) state_nxt = TR_ARM;
-        else if (!want_cand && cand_on_r) state_nxt = TR_BACK;
-        else state_nxt = TR_CAP;
-      end
-
-      // never arm while the LUT generator or the solver can still write
-      TR_ARM: begin
-        if (i_shadow_open && !i_writing) begin
-          o_bank_op = BANK_OP_TRIAL;
-          state_nxt = TR_ARM_WAIT;
-        end
-      end
-
-      TR_ARM_WAIT: begin
-        if (i_bank_op_done) begin
-          if (i_bank_op_ok) begin
-            state_nxt = TR_RUN;
-          end else begin
-            fail_nxt  = 1'b1;
-            err_nxt   = ERR_REFUSED_WRITE;
-            state_nxt = TR_IDLE;
-          end
-        end
-      end
-
-      // the flip lands at a frame strobe, or after the strobe timeout
-      TR_RUN: begin
-        if (i_running) begin
-          cand_on_nxt = 1'b1;
-          state_nxt   = TR_CAP;
-        end
-      end
-
-      // back to the live set for its segment, without a log entry
-      TR_BACK: begin
-        o_bank_op = BANK_OP_ABORT;
-        state_nxt = TR_BACK_WAIT;
-      end
-
-      TR_BACK_WAIT: begin
-        if (i_bank_op_done) begin
-          cand_on_nxt = 1'b0;
-          state_nxt   = TR_BACK_RUN;
-        end
-      end
-
-      TR_BACK_RUN: begin
-        if (i_live_restored) state_nxt = TR_CAP;
-      end
-
-      TR_CAP: begin
-        if (!i_cap_busy) begin
-          o_cap_start = 1'b1;
-          state_nxt   = TR_CAP_RUN;
-        end
-      end
-
-      TR_CAP_RUN: begin
-        if (i_cap_fail) begin
-          fail_nxt  = 1'b1;
-          err_nxt   = i_cap_err;
-          state_nxt = TR_IDLE;
-        end else if (i_cap_done) begin
-          if (cand_on_r) verified_nxt = 1'b1;
-          state_nxt = TR_NMSE;
-        end
-      end
-
-      TR_NMSE: begin
-        if (!i_pass_busy) begin
-          o_pass_start = 1'b1;
-          state_nxt = TR_NMSE_RUN;
-        end
-      end
-
-      TR_NMSE_RUN: begin
-        if (i_pass_fail) begin
-          fail_nxt  = 1'b1;
-          err_nxt   = i_pass_err;
-          state_nxt = TR_IDLE;
-        end else if (i_pass_done) begin
-          if (pooled_r) begin
-            state_nxt = TR_POOL;
-          end else if (seg_r != '0) begin
-            state_nxt = TR_NOISE;
-          end else if (i_log2_l != '0) begin
-            seg_nxt   = SEG_W'(1);
-            state_nxt = TR_CAP;
-          end else begin
-            state_nxt = TR_DECIDE;
-          end
-        end
-      end
-
-      // pooled norms of the set just scored
-      TR_POOL: begin
-        add_valid = 1'b1;
-        state_nxt = TR_POOL_RUN;
-      end
-
-      TR_POOL_RUN: begin
-        if (sum_ready) begin
-          seg_nxt   = seg_r + 1'b1;
-          state_nxt = seg_r == SEG_W'(SEGMENTS - 1) ? TR_CORRECT : TR_NEXT;
-        end
-      end
-
-      // noise energy from the single repetition against the average of L
-      TR_NOISE: begin
-        add_valid = 1'b1;
-        state_nxt = TR_NOISE_ADD;
-      end
-
-      TR_NOISE_ADD: begin
-        if (sum_ready) state_nxt = TR_NOISE_MUL;
-      end
-
-      TR_NOISE_MUL: begin
-        if (product_valid) state_nxt = TR_DECIDE;
-      end
-
-      // noise removed from both pools, its uncertainty added to the candidate
-      TR_CORRECT: begin
-        add_valid = 1'b1;
-        state_nxt = TR_CORRECT_RUN;
-      end
-
-      TR_CORRECT_RUN: begin
-        if (sum_ready) state_nxt = TR_REPORT_LIVE;
-      end
-
-      TR_REPORT_LIVE: state_nxt = TR_REPORT_CAND;
-
-      TR_REPORT_CAND: state_nxt = TR_DECIDE;
-
-      TR_DECIDE: begin
-        o_decide_start = 1'b1;
-        state_nxt = TR_DECIDE_RUN;
-      end
-
-      TR_DECIDE_RUN: begin
-        if (i_decide_done) begin
-          commit_nxt = i_decide_pass && peak_ok_r;
-          low_drive_nxt = i_decide_pass && !peak_ok_r;
-          state_nxt = TR_COMMIT;
-        end
-      end
-
-      // The bank manager logs a rollback itself. A low-drive rollback is sent as
-      // ABORT, which rolls back without a log entry, and the sequencer logs it.
-      TR_COMMIT: begin
-        if (commit_r) o_bank_op = BANK_OP_COMMIT;
-        else if (low_drive_r) o_bank_op = BANK_OP_ABORT;
-        else o_bank_op = BANK_OP_ROLLBACK;
-        state_nxt = TR_COMMIT_RUN;
-      end
-
-      TR_COMMIT_RUN: begin
-        if (i_bank_op_done) begin
-          done_nxt  = 1'b1;
-          state_nxt = TR_IDLE;
-        end
-      end
-
-      default: state_nxt = TR_IDLE;
-    endcase
-
-    // a stop waits for a bank request in flight, so its answer is not lost
-    if (stop_nxt && state_r != TR_IDLE && (!op_pending || i_bank_op_done)) begin
-      state_nxt = TR_IDLE;
-      done_nxt = 1'b0;
-      fail_nxt = 1'b0;
-      o_bank_op = BANK_OP_NONE;
-      o_cap_start = 1'b0;
-      o_pass_start = 1'b0;
-      o_decide_start = 1'b0;
-      add_valid = 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      state_r <= TR_IDLE;
-      stop_r <= 1'b0;
-      pooled_r <= 1'b0;
-      verified_r <= 1'b0;
-      commit_r <= 1'b0;
-      low_drive_r <= 1'b0;
-      done_r <= 1'b0;
-      fail_r <= 1'b0;
-      err_r <= ERR_NONE;
-      seg_r <= '0;
-      cand_on_r <= 1'b0;
-    end else begin
-      state_r <= state_nxt;
-      stop_r  <= stop_nxt;
-      if (state_r == TR_IDLE && i_start) pooled_r <= i_pooled;
-      verified_r <= verified_nxt;
-      commit_r <= commit_nxt;
-      low_drive_r <= low_drive_nxt;
-      done_r <= done_nxt;
-      fail_r <= fail_nxt;
-      err_r <= err_nxt;
-      seg_r <= seg_nxt;
-      cand_on_r <= cand_on_nxt;
-    end
-  end
-
-  assign o_busy = state_r != TR_IDLE;
-  assign o_done = done_r;
-  assign o_commit = commit_r;
-  assign o_fail = fail_r;
-  assign o_err = err_r;
-  assign o_verified = verified_r;
-  assign o_low_drive = low_drive_r;
-  assign o_single = state_r != TR_IDLE && !pooled_r && seg_r != '0;
 
   // scoring arithmetic
   localparam int POOL_SHIFT = 2;
@@ -656,55 +416,21 @@ module ozk_seq_trial
     floor_r <= floor_high_r + (floor_low_r >> HALF_W);
   end
 
-  phase_e phase;
-  phase_e fail_phase_r;
-
-  always_comb begin
-    case (state_r)
-      TR_CAP, TR_CAP_RUN, TR_NMSE, TR_NMSE_RUN, TR_POOL, TR_POOL_RUN, TR_NOISE, TR_NOISE_ADD,
-          TR_NOISE_MUL:
-      phase = PHASE_VERIFY;
-      TR_CORRECT, TR_CORRECT_RUN, TR_REPORT_LIVE, TR_REPORT_CAND, TR_DECIDE, TR_DECIDE_RUN,
-          TR_COMMIT, TR_COMMIT_RUN:
-      phase = PHASE_DECIDE;
-      default: phase = PHASE_TRIAL;
-    endcase
-  end
-
-  // the failure is reported from idle, with the phase it happened in
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) fail_phase_r <= PHASE_TRIAL;
-    else if (fail_nxt) fail_phase_r <= phase;
-  end
-
-  assign o_phase = state_r == TR_IDLE && fail_r ? fail_phase_r : phase;
-
 `ifndef SYNTHESIS
-  a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == TR_IDLE);
+  logic add_pending_r;
 
-  a_commit_after_verification :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_bank_op == BANK_OP_COMMIT |-> verified_r && i_running);
-
-  a_trial_not_writing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_bank_op == BANK_OP_TRIAL |-> i_shadow_open && !i_writing);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) add_pending_r <= 1'b0;
+    else if (add_valid) add_pending_r <= 1'b1;
+    else if (sum_ready) add_pending_r <= 1'b0;
+  end
 
   a_commit_at_peak :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_bank_op == BANK_OP_COMMIT |-> peak_ok_r);
 
-  a_pool_back_to_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == TR_BACK |-> pooled_r && seg_r != '0);
-
-  a_decide_on_candidate :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_decide_start |-> cand_on_r);
-
-  a_decide_from_decision :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_decide_start |-> state_r == TR_DECIDE && !stop_nxt);
+  a_sum_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sum_ready |-> add_pending_r);
 `endif
 
 endmodule

@@ -70,6 +70,59 @@ package ozk_solver_pkg;
       c: COMPLEX_ZERO
   };
 
+  localparam int SOLVER_POSITION_W = COEFF_W + 2;
+  localparam int SOLVER_GAP_W = $clog2(FP_CMAC_ACC_GAP + 1);
+
+  typedef enum logic [4:0] {
+    ST_IDLE,
+    ST_TRACE,
+    ST_TRACE_WAIT,
+    ST_LOADING_WAIT,
+    ST_ROW,
+    ST_ROW_DRAIN,
+    ST_PIVOT,
+    ST_DIAGONAL,
+    ST_SCALE,
+    ST_SCALE_WAIT,
+    ST_COND_WAIT,
+    ST_COND_CHECK,
+    ST_FORWARD_INIT,
+    ST_FORWARD_STEP,
+    ST_FORWARD_UPDATE,
+    ST_BACK_INIT,
+    ST_BACK_STEP,
+    ST_BACK_UPDATE,
+    ST_TRACK_LOAD,
+    ST_TRACK_UPDATE,
+    ST_TRACK_WAIT,
+    ST_NORM,
+    ST_NORM_TERM,
+    ST_NORM_WAIT,
+    ST_NORM_CHECK,
+    ST_OUT_READ,
+    ST_OUT_WRITE,
+    ST_DONE,
+    ST_FAIL
+  } solver_state_e;
+
+  // next state of the schedule and what it issues this clock
+  typedef struct packed {
+    solver_state_e state;
+    logic [COEFF_W-1:0] step;
+    logic [SOLVER_POSITION_W-1:0] position;
+    logic [SOLVER_POSITION_W-1:0] term;
+    logic [SOLVER_GAP_W-1:0] gap;
+    solver_slot_t slot;
+    logic read_request;
+    logic [GRAM_ADDR_W-1:0] read_addr;
+    logic diagonal_write;
+    logic compare_valid;
+    fp32_t compare_value;
+    fp32_t compare_limit;
+    logic fail;
+    err_e fail_code;
+  } solver_plan_t;
+
   // column offsets of the packed triangle, a constant table
   typedef logic [COEFFS-1:0][GRAM_ADDR_W-1:0] column_table_t;
 

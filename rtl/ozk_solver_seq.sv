@@ -55,49 +55,16 @@ module ozk_solver_seq
 );
 
   localparam int INDEX_W = COEFF_W;
-  localparam int LAST = COEFFS - 1;
-  localparam int POSITION_W = COEFF_W + 2;
-  localparam int GAP_W = $clog2(FP_CMAC_ACC_GAP + 1);
-
-  typedef enum logic [4:0] {
-    ST_IDLE,
-    ST_TRACE,
-    ST_TRACE_WAIT,
-    ST_LOADING_WAIT,
-    ST_ROW,
-    ST_ROW_DRAIN,
-    ST_PIVOT,
-    ST_DIAGONAL,
-    ST_SCALE,
-    ST_SCALE_WAIT,
-    ST_COND_WAIT,
-    ST_COND_CHECK,
-    ST_FORWARD_INIT,
-    ST_FORWARD_STEP,
-    ST_FORWARD_UPDATE,
-    ST_BACK_INIT,
-    ST_BACK_STEP,
-    ST_BACK_UPDATE,
-    ST_TRACK_LOAD,
-    ST_TRACK_UPDATE,
-    ST_TRACK_WAIT,
-    ST_NORM,
-    ST_NORM_TERM,
-    ST_NORM_WAIT,
-    ST_NORM_CHECK,
-    ST_OUT_READ,
-    ST_OUT_WRITE,
-    ST_DONE,
-    ST_FAIL
-  } state_e;
+  localparam int POSITION_W = SOLVER_POSITION_W;
+  localparam int GAP_W = SOLVER_GAP_W;
 
   // latched job
   solve_mode_e mode_r;
   solver_cfg_t cfg_r;
 
   // control
-  state_e state_r;
-  state_e state_nxt;
+  solver_state_e state_r;
+  solver_state_e state_nxt;
   logic [INDEX_W-1:0] step_r;
   logic [INDEX_W-1:0] step_nxt;
   logic [POSITION_W-1:0] position_r;
@@ -169,424 +136,134 @@ module ozk_solver_seq
   assign compare_done = i_compare_done;
   assign compare_greater = i_compare_greater;
 
-  logic [POSITION_W-1:0] row_size;
-  logic [POSITION_W-1:0] round_size;
   logic [INDEX_W-1:0] position_index;
 
-  assign row_size = POSITION_W'(COEFFS) - POSITION_W'(step_r);
-  assign round_size = row_size > POSITION_W'(FP_CMAC_ACC_GAP) ? row_size :
-      POSITION_W'(FP_CMAC_ACC_GAP);
   assign position_index = position_r[INDEX_W-1:0];
   assign back_phase = state_r inside {ST_BACK_INIT, ST_BACK_STEP, ST_BACK_UPDATE};
   assign port_free = !i_write_request;
 
-  // schedule
-  always_comb begin
-    state_nxt = state_r;
-    step_nxt = step_r;
-    position_nxt = position_r;
-    term_nxt = term_r;
-    gap_nxt = gap_r == '0 ? '0 : gap_r - 1'b1;
-    slot_nxt = IDLE_SLOT;
-    read_request = 1'b0;
-    read_addr = '0;
-    diagonal_write = 1'b0;
-    scale_issue = 1'b0;
-    compare_valid = 1'b0;
-    compare_value = result.re;
-    compare_limit = cfg_r.cond_limit;
-    fail_nxt = 1'b0;
-    fail_code_nxt = ERR_NONE;
+  // issue of a pending y or x scale, ahead of any update term
+  solver_plan_t plan_hold;
+  solver_plan_t factor_plan;
+  solver_plan_t solve_plan;
+  solver_plan_t plan;
 
-    // pending y or x scale, ahead of any update term
+  always_comb begin
+    plan_hold.state = state_r;
+    plan_hold.step = step_r;
+    plan_hold.position = position_r;
+    plan_hold.term = term_r;
+    plan_hold.gap = gap_r == '0 ? '0 : gap_r - 1'b1;
+    plan_hold.slot = IDLE_SLOT;
+    plan_hold.read_request = 1'b0;
+    plan_hold.read_addr = '0;
+    plan_hold.diagonal_write = 1'b0;
+    plan_hold.compare_valid = 1'b0;
+    plan_hold.compare_value = result.re;
+    plan_hold.compare_limit = cfg_r.cond_limit;
+    plan_hold.fail = 1'b0;
+    plan_hold.fail_code = ERR_NONE;
+    scale_issue = 1'b0;
+
     if (pending_v_r_valid) begin
       scale_issue = 1'b1;
-      slot_nxt.valid = 1'b1;
-      slot_nxt.last = 1'b1;
-      slot_nxt.b_source = B_VALUE;
-      slot_nxt.index = pending_v_index_r;
-      slot_nxt.tag = back_phase ? TAG_BACK_X : TAG_FORWARD_Y;
-      slot_nxt.a_value = pending_v_r;
-      slot_nxt.b_value = real_value(recip[pending_v_index_r]);
-    end
-
-    case (state_r)
-      ST_IDLE: begin
-        if (i_start) begin
-          state_nxt = ST_TRACE;
-          position_nxt = '0;
-          gap_nxt = '0;
-        end
-      end
-
-      // trace, one accumulator, terms spaced by the accumulate gap
-      ST_TRACE: begin
-        if (gap_r == '0) begin
-          read_request = 1'b1;
-          read_addr = gram_element(position_index, position_index);
-          if (port_free) begin
-            slot_nxt.valid = 1'b1;
-            slot_nxt.read = 1'b1;
-            slot_nxt.first = position_r == '0;
-            slot_nxt.last = position_r == POSITION_W'(LAST);
-            slot_nxt.tag = TAG_TRACE;
-            gap_nxt = GAP_W'(FP_CMAC_ACC_GAP - 1);
-            position_nxt = position_r + 1'b1;
-            if (position_r == POSITION_W'(LAST)) state_nxt = ST_TRACE_WAIT;
-          end
-        end
-      end
-
-      ST_TRACE_WAIT: begin
-        if (result_valid && result_tag == TAG_TRACE) begin
-          slot_nxt.valid = 1'b1;
-          slot_nxt.last = 1'b1;
-          slot_nxt.b_source = B_VALUE;
-          slot_nxt.tag = TAG_LOADING;
-          slot_nxt.a_value = real_value(result.re);
-          slot_nxt.b_value = real_value(cfg_r.loading);
-          state_nxt = ST_LOADING_WAIT;
-        end
-      end
-
-      ST_LOADING_WAIT: begin
-        if (result_valid && result_tag == TAG_LOADING) begin
-          state_nxt = ST_ROW;
-          step_nxt = '0;
-          term_nxt = '0;
-          position_nxt = '0;
-        end
-      end
-
-      // row of U: every output gets one term per round, init term first
-      ST_ROW: begin
-        if (position_r < POSITION_W'(COEFFS)) begin
-          read_request   = 1'b1;
-          slot_nxt.valid = 1'b1;
-          slot_nxt.read  = 1'b1;
-          slot_nxt.index = position_index;
-          slot_nxt.tag   = TAG_ROW;
-          slot_nxt.last  = term_r == POSITION_W'(step_r);
-          if (term_r == '0) begin
-            read_addr = gram_element(step_r, position_index);
-            slot_nxt.first = 1'b1;
-            slot_nxt.b_source = B_ONE;
-            slot_nxt.c = position_index == step_r ? real_value(delta) : COMPLEX_ZERO;
-          end else begin
-            read_addr = gram_element(INDEX_W'(term_r - 1'b1), position_index);
-            slot_nxt.first = 1'b0;
-            slot_nxt.conj_b = 1'b1;
-            slot_nxt.negate = 1'b1;
-            slot_nxt.hold_b = position_index == step_r;
-            slot_nxt.b_source = position_index == step_r ? B_RAM : B_HELD;
-          end
-          if (!port_free) slot_nxt = IDLE_SLOT;
-        end
-        if (port_free || position_r >= POSITION_W'(COEFFS)) begin
-          if (position_r + 1'b1 == POSITION_W'(step_r) + round_size) begin
-            position_nxt = POSITION_W'(step_r);
-            term_nxt = term_r + 1'b1;
-            if (term_r == POSITION_W'(step_r)) state_nxt = ST_ROW_DRAIN;
-          end else begin
-            position_nxt = position_r + 1'b1;
-          end
-        end
-      end
-
-      ST_ROW_DRAIN: begin
-        if (results_r == row_size) state_nxt = ST_PIVOT;
-      end
-
-      ST_PIVOT: begin
-        if (rsqrt_done) state_nxt = ST_DIAGONAL;
-      end
-
-      ST_DIAGONAL: begin
-        diagonal_write = 1'b1;
-        position_nxt = POSITION_W'(step_r) + 1'b1;
-        state_nxt = step_r == INDEX_W'(LAST) ? ST_COND_WAIT : ST_SCALE;
-        if (step_r == INDEX_W'(LAST)) begin
-          slot_nxt.valid = 1'b1;
-          slot_nxt.last = 1'b1;
-          slot_nxt.b_source = B_VALUE;
-          slot_nxt.tag = TAG_COND_PARTIAL;
-          slot_nxt.a_value = real_value(pivot_max);
-          slot_nxt.b_value =
-              real_value(pivot_min_index == step_r ? rsqrt_result : recip[pivot_min_index]);
-        end
-      end
-
-      ST_SCALE: begin
-        read_request = 1'b1;
-        read_addr = gram_element(step_r, position_index);
-        if (port_free) begin
-          slot_nxt.valid = 1'b1;
-          slot_nxt.read = 1'b1;
-          slot_nxt.last = 1'b1;
-          slot_nxt.b_source = B_VALUE;
-          slot_nxt.index = position_index;
-          slot_nxt.tag = TAG_SCALE;
-          slot_nxt.b_value = real_value(recip[step_r]);
-          position_nxt = position_r + 1'b1;
-          if (position_r == POSITION_W'(LAST)) state_nxt = ST_SCALE_WAIT;
-        end
-      end
-
-      ST_SCALE_WAIT: begin
-        if (results_r == row_size - 1'b1) begin
-          state_nxt = ST_ROW;
-          step_nxt = step_r + 1'b1;
-          term_nxt = '0;
-          position_nxt = POSITION_W'(step_r) + 1'b1;
-        end
-      end
-
-      // condition estimate (d_max * r) * r with r = rsqrt(d_min)
-      ST_COND_WAIT: begin
-        if (result_valid && result_tag == TAG_COND_PARTIAL) begin
-          slot_nxt.valid = 1'b1;
-          slot_nxt.last = 1'b1;
-          slot_nxt.b_source = B_VALUE;
-          slot_nxt.tag = TAG_COND;
-          slot_nxt.a_value = real_value(result.re);
-          slot_nxt.b_value = real_value(recip[pivot_min_index]);
-        end
-        if (result_valid && result_tag == TAG_COND) begin
-          compare_valid = 1'b1;
-          compare_value = result.re;
-          state_nxt = ST_COND_CHECK;
-        end
-      end
-
-      ST_COND_CHECK: begin
-        if (compare_done) begin
-          if (compare_greater) begin
-            fail_nxt = 1'b1;
-            fail_code_nxt = ERR_CONDITION;
-            state_nxt = ST_FAIL;
-          end else begin
-            state_nxt = ST_FORWARD_INIT;
-            position_nxt = '0;
-          end
-        end
-      end
-
-      // forward substitution, v_i starts at b_i
-      ST_FORWARD_INIT, ST_BACK_INIT: begin
-        if (!scale_issue) begin
-          read_request = 1'b1;
-          read_addr = GRAM_RHS_BASE + GRAM_ADDR_W'(position_index);
-          if (port_free) begin
-            slot_nxt.valid = 1'b1;
-            slot_nxt.read = 1'b1;
-            slot_nxt.index = position_index;
-            slot_nxt.tag = state_r == ST_FORWARD_INIT ? TAG_FORWARD_V : TAG_BACK_V;
-            slot_nxt.last = state_r == ST_FORWARD_INIT ? position_index == '0 :
-                position_index == INDEX_W'(LAST);
-            position_nxt = position_r + 1'b1;
-            if (position_r == POSITION_W'(LAST)) begin
-              state_nxt = state_r == ST_FORWARD_INIT ? ST_FORWARD_STEP : ST_BACK_STEP;
-              step_nxt  = state_r == ST_FORWARD_INIT ? '0 : INDEX_W'(LAST);
-            end
-          end
-        end
-      end
-
-      ST_FORWARD_STEP: begin
-        if (next_value_valid_r) begin
-          if (step_r == INDEX_W'(LAST)) begin
-            state_nxt = ST_BACK_INIT;
-            position_nxt = '0;
-          end else begin
-            state_nxt = ST_FORWARD_UPDATE;
-            position_nxt = POSITION_W'(step_r) + 1'b1;
-          end
-        end
-      end
-
-      // v_i -= conj(U[k][i]) * y_k for i > k
-      ST_FORWARD_UPDATE: begin
-        if (!scale_issue) begin
-          read_request = 1'b1;
-          read_addr = gram_element(step_r, position_index);
-          if (port_free) begin
-            slot_nxt.valid = 1'b1;
-            slot_nxt.read = 1'b1;
-            slot_nxt.first = 1'b0;
-            slot_nxt.last = position_index == step_r + 1'b1;
-            slot_nxt.conj_a = 1'b1;
-            slot_nxt.negate = 1'b1;
-            slot_nxt.b_source = B_VALUE;
-            slot_nxt.b_value = step_value_r;
-            slot_nxt.index = position_index;
-            slot_nxt.tag = TAG_FORWARD_V;
-            position_nxt = position_r + 1'b1;
-            if (position_r == POSITION_W'(LAST)) begin
-              state_nxt = ST_FORWARD_STEP;
-              step_nxt  = step_r + 1'b1;
-            end
-          end
-        end
-      end
-
-      ST_BACK_STEP: begin
-        if (next_value_valid_r) begin
-          if (step_r == '0) begin
-            state_nxt = mode_r == SOLVE_TRACK ? ST_TRACK_LOAD : ST_NORM;
-            position_nxt = '0;
-            gap_nxt = '0;
-          end else begin
-            state_nxt = ST_BACK_UPDATE;
-            position_nxt = POSITION_W'(step_r) - 1'b1;
-          end
-        end
-      end
-
-      // v_i -= U[i][k] * x_k for i < k
-      ST_BACK_UPDATE: begin
-        if (!scale_issue) begin
-          read_request = 1'b1;
-          read_addr = gram_element(position_index, step_r);
-          if (port_free) begin
-            slot_nxt.valid = 1'b1;
-            slot_nxt.read = 1'b1;
-            slot_nxt.first = 1'b0;
-            slot_nxt.last = position_index == step_r - 1'b1;
-            slot_nxt.negate = 1'b1;
-            slot_nxt.b_source = B_VALUE;
-            slot_nxt.b_value = step_value_r;
-            slot_nxt.index = position_index;
-            slot_nxt.tag = TAG_BACK_V;
-            position_nxt = position_r - 1'b1;
-            if (position_r == '0) begin
-              state_nxt = ST_BACK_STEP;
-              step_nxt  = step_r - 1'b1;
-            end
-          end
-        end
-      end
-
-      // live theta into the accumulators
-      ST_TRACK_LOAD: begin
-        if (i_theta_rd_valid) begin
-          slot_nxt.valid = 1'b1;
-          slot_nxt.index = theta_index_r;
-          slot_nxt.c = i_theta_rd_data;
-          if (theta_index_r == COEFF_W'(LAST)) begin
-            state_nxt = ST_TRACK_UPDATE;
-            position_nxt = '0;
-          end
-        end
-      end
-
-      // theta_live + delta_theta * mu
-      ST_TRACK_UPDATE: begin
-        read_request = 1'b1;
-        read_addr = GRAM_RHS_BASE + GRAM_ADDR_W'(position_index);
-        if (port_free) begin
-          slot_nxt.valid = 1'b1;
-          slot_nxt.read = 1'b1;
-          slot_nxt.first = 1'b0;
-          slot_nxt.last = 1'b1;
-          slot_nxt.b_source = B_VALUE;
-          slot_nxt.b_value = real_value(cfg_r.mu);
-          slot_nxt.index = position_index;
-          slot_nxt.tag = TAG_TRACK;
-          position_nxt = position_r + 1'b1;
-          if (position_r == POSITION_W'(LAST)) state_nxt = ST_TRACK_WAIT;
-        end
-      end
-
-      ST_TRACK_WAIT: begin
-        if (results_r == POSITION_W'(COEFFS)) begin
-          state_nxt = ST_NORM;
-          position_nxt = '0;
-          gap_nxt = '0;
-        end
-      end
-
-      // sum of |theta_j * 2^-s_j|^2 in index order
-      ST_NORM: begin
-        if (gap_r == '0) begin
-          read_request = 1'b1;
-          read_addr = GRAM_RHS_BASE + GRAM_ADDR_W'(position_index);
-          if (port_free) begin
-            slot_nxt.read = 1'b1;
-            slot_nxt.hold_b = 1'b1;
-            slot_nxt.balance = 1'b1;
-            slot_nxt.index = position_index;
-            gap_nxt = GAP_W'(FP_CMAC_ACC_GAP - 1);
-            state_nxt = ST_NORM_TERM;
-          end
-        end
-      end
-
-      // both operands from the held balanced word
-      ST_NORM_TERM: begin
-        slot_nxt.valid = 1'b1;
-        slot_nxt.held_a = 1'b1;
-        slot_nxt.b_source = B_HELD;
-        slot_nxt.conj_b = 1'b1;
-        slot_nxt.first = position_r == '0;
-        slot_nxt.last = position_r == POSITION_W'(LAST);
-        slot_nxt.tag = TAG_NORM;
-        position_nxt = position_r + 1'b1;
-        state_nxt = position_r == POSITION_W'(LAST) ? ST_NORM_WAIT : ST_NORM;
-      end
-
-      ST_NORM_WAIT: begin
-        if (result_valid && result_tag == TAG_NORM) begin
-          compare_valid = 1'b1;
-          compare_value = result.re;
-          compare_limit = cfg_r.norm_limit;
-          state_nxt = ST_NORM_CHECK;
-        end
-      end
-
-      ST_NORM_CHECK: begin
-        if (compare_done) begin
-          if (compare_greater) begin
-            fail_nxt = 1'b1;
-            fail_code_nxt = ERR_NORM;
-            state_nxt = ST_FAIL;
-          end else begin
-            state_nxt = ST_OUT_READ;
-            position_nxt = '0;
-          end
-        end
-      end
-
-      // theta out, one word per grant
-      ST_OUT_READ: begin
-        read_request = 1'b1;
-        read_addr = GRAM_RHS_BASE + GRAM_ADDR_W'(position_index);
-        if (port_free) state_nxt = ST_OUT_WRITE;
-      end
-
-      ST_OUT_WRITE: begin
-        if (i_theta_wr_valid && i_theta_wr_gnt) begin
-          position_nxt = position_r + 1'b1;
-          state_nxt = position_r == POSITION_W'(LAST) ? ST_DONE : ST_OUT_READ;
-        end
-      end
-
-      ST_DONE: state_nxt = ST_IDLE;
-
-      ST_FAIL: begin
-        if (!mac_active && rsqrt_ready) state_nxt = ST_IDLE;
-      end
-
-      default: state_nxt = ST_IDLE;
-    endcase
-
-    // The pivot can come out while the last round is still issuing.
-    if (pivot_fail) begin
-      fail_nxt = 1'b1;
-      fail_code_nxt = ERR_PIVOT;
-      state_nxt = ST_FAIL;
-      slot_nxt = IDLE_SLOT;
+      plan_hold.slot.valid = 1'b1;
+      plan_hold.slot.last = 1'b1;
+      plan_hold.slot.b_source = B_VALUE;
+      plan_hold.slot.index = pending_v_index_r;
+      plan_hold.slot.tag = back_phase ? TAG_BACK_X : TAG_FORWARD_Y;
+      plan_hold.slot.a_value = pending_v_r;
+      plan_hold.slot.b_value = real_value(recip[pending_v_index_r]);
     end
   end
+
+  // trace, rows of U, pivots and condition estimate
+  ozk_solver_seq_factor u_factor_plan (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_state          (state_r),
+      .i_plan           (plan_hold),
+      .i_start          (i_start),
+      .i_loading        (cfg_r.loading),
+      .i_step           (step_r),
+      .i_position       (position_r),
+      .i_term           (term_r),
+      .i_gap            (gap_r),
+      .i_results        (results_r),
+      .i_port_free      (port_free),
+      .i_result_valid   (result_valid),
+      .i_result_tag     (result_tag),
+      .i_result_re      (result.re),
+      .i_delta          (delta),
+      .i_pivot_max      (pivot_max),
+      .i_pivot_min_index(pivot_min_index),
+      .i_rsqrt_result   (rsqrt_result),
+      .i_recip          (recip),
+      .i_rsqrt_done     (rsqrt_done),
+      .i_compare_done   (compare_done),
+      .i_compare_greater(compare_greater),
+      .o_plan           (factor_plan)
+  );
+
+  // substitutions, tracking update, norm check and theta out
+  ozk_solver_seq_solve u_solve_plan (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_state           (state_r),
+      .i_plan            (plan_hold),
+      .i_mode            (mode_r),
+      .i_mu              (cfg_r.mu),
+      .i_norm_limit      (cfg_r.norm_limit),
+      .i_step            (step_r),
+      .i_position        (position_r),
+      .i_gap             (gap_r),
+      .i_results         (results_r),
+      .i_port_free       (port_free),
+      .i_scale_issue     (scale_issue),
+      .i_result_valid    (result_valid),
+      .i_result_tag      (result_tag),
+      .i_result_re       (result.re),
+      .i_next_value_valid(next_value_valid_r),
+      .i_step_value      (step_value_r),
+      .i_compare_done    (compare_done),
+      .i_compare_greater (compare_greater),
+      .i_theta_rd_valid  (i_theta_rd_valid),
+      .i_theta_rd_data   (i_theta_rd_data),
+      .i_theta_index     (theta_index_r),
+      .i_theta_wr_valid  (i_theta_wr_valid),
+      .i_theta_wr_gnt    (i_theta_wr_gnt),
+      .i_mac_active      (mac_active),
+      .i_rsqrt_ready     (rsqrt_ready),
+      .o_plan            (solve_plan)
+  );
+
+  // The factorization states come first in solver_state_e, so one compare
+  // picks the half of the schedule. The pivot can come out while the last
+  // round is still issuing.
+  always_comb begin
+    plan = state_r <= ST_COND_CHECK ? factor_plan : solve_plan;
+    if (pivot_fail) begin
+      plan.fail = 1'b1;
+      plan.fail_code = ERR_PIVOT;
+      plan.state = ST_FAIL;
+      plan.slot = IDLE_SLOT;
+    end
+  end
+
+  assign state_nxt = plan.state;
+  assign step_nxt = plan.step;
+  assign position_nxt = plan.position;
+  assign term_nxt = plan.term;
+  assign gap_nxt = plan.gap;
+  assign slot_nxt = plan.slot;
+  assign read_request = plan.read_request;
+  assign read_addr = plan.read_addr;
+  assign diagonal_write = plan.diagonal_write;
+  assign compare_valid = plan.compare_valid;
+  assign compare_value = plan.compare_value;
+  assign compare_limit = plan.compare_limit;
+  assign fail_nxt = plan.fail;
+  assign fail_code_nxt = plan.fail_code;
 
   // control registers
   always_ff @(posedge i_clk) begin

@@ -2,7 +2,8 @@ TESTS += solver_unit
 
 SOLVER_RTL = $(FP_RTL) rtl/ozk_solver_pkg.sv rtl/ozk_ram_sp.sv rtl/ozk_ram_macro.sv \
   rtl/ozk_solver_factor.sv rtl/ozk_solver_substitution.sv \
-  rtl/ozk_solver_theta.sv rtl/ozk_solver_check.sv rtl/ozk_solver_seq.sv rtl/ozk_solver.sv rtl/ozk_lut_gen.sv
+  rtl/ozk_solver_theta.sv rtl/ozk_solver_check.sv rtl/ozk_solver_seq_factor.sv \
+  rtl/ozk_solver_seq_solve.sv rtl/ozk_solver_seq.sv rtl/ozk_solver.sv rtl/ozk_lut_gen.sv
 SOLVER_UNIT_DIR := $(BUILD)/solver_unit
 
 .PHONY: test-solver_unit

@@ -15,6 +15,8 @@ UNIT_SOURCES = \
   ozk_solver_substitution.sv \
   ozk_solver_check.sv \
   ozk_solver_theta.sv \
+  ozk_solver_seq_factor.sv \
+  ozk_solver_seq_solve.sv \
   ozk_solver_seq.sv \
   ozk_solver.sv
 RAM_MACROS = fakeram7_128x64
