@@ -17,7 +17,7 @@ Address range       Contents                   Mapped part
 0x0100 to 0x04FF    chain registers            chain ``c`` at ``0x0100 + 0x0100*c``,
                                                ``c`` below CHAINS
 0x1000 to 0x17FF    theta window               chains below CHAINS
-0x2000 to 0x23FF    slope window               Small-cell build only, chains below CHAINS
+0x2000 to 0x27FF    slope window               Small-cell build only, chains below CHAINS
 0x4000 to 0x7FFF    shadow LUT window          chains below CHAINS, branches below
                                                BRANCHES
 0x8000 to 0xFFFF    capture window             all
@@ -50,6 +50,7 @@ theta write            0
 theta read             2
 LUT write              0
 LUT read               2
+slope write            0
 slope read             2
 capture read           grant wait + CAP_RD_LATENCY + 2, at most 14
 capture write (REF)    2 grant waits + CAP_RD_LATENCY + 3, at most 25
@@ -103,9 +104,8 @@ RW registers                     The strobed bytes are merged into the register.
                                  strobed. Without it the write does nothing.
 WC counters                      Cleared by any write with at least one strobed
                                  byte.
-theta, LUT and capture windows   A write must strobe all four bytes, otherwise
-                                 it is refused with ``ERR_REFUSED_WRITE``.
-slope window                     Every write is refused.
+theta, LUT, slope and capture    A write must strobe all four bytes, otherwise
+windows                          it is refused with ``ERR_REFUSED_WRITE``.
 ===============================  ===============================================
 
 Global registers
@@ -914,10 +914,17 @@ Control and status
    * -
      -
      - 22
-     - SLOPE_VALID
+     - SLOPE_VALID0
      - RO
      - 0
-     - The slope table of the chain is valid (Small-cell build, 0 in the Macro build).
+     - Bank 0 holds a complete slope table (Small-cell build, 0 in the Macro build).
+   * -
+     -
+     - 23
+     - SLOPE_VALID1
+     - RO
+     - 0
+     - Bank 1 holds a complete slope table (Small-cell build, 0 in the Macro build).
 
 ``CH_CTRL.DPD_EN`` reads 1 when the selection the chain settles on outside
 jobs is a bank. It follows a held enable or disable, then an armed one, then
@@ -939,9 +946,10 @@ theta-valid flag. It is refused like an APB write into the shadow bank, and
 with ``ERR_OWNED_STORE`` while a job owns the chain. A refused ``CH_CTRL``
 write is refused as a whole, so its ``DPD_EN`` is not applied either.
 
-``SLOPE_VALID`` is set when a bin fitter fit of the chain completes and
-cleared at reset and when a later fit of the chain starts to write its LUT.
-It always reads 0 in the Macro build.
+``SLOPE_VALID0`` and ``SLOPE_VALID1`` tell whether a bank holds a complete
+slope table, which a TRACK of the Small-cell build needs in its live bank.
+The rules that set and clear them are given with the slope window. Both
+always read 0 in the Macro build.
 
 Limiter and event counters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1308,28 +1316,63 @@ names in the first access clock, or zero while that bank is empty.
 Slope window
 ~~~~~~~~~~~~
 
-In the Small-cell build the slope window shows the AM/AM slope table that
-the bin fitter keeps for each chain. The address of the slope ``P_i`` of
-node ``i`` is
+In the Small-cell build every bank of a chain holds the AM/AM slope table of
+the set in that bank, which TRACK uses to scale its update. The address of
+the slope ``P_i`` of node ``i`` in bank ``bank`` is
 
-``0x2000 + chain*0x100 + i*4``
+``0x2000 + chain*0x200 + bank*0x100 + i*4``
 
-and the word holds ``P_i`` in bits 15 to 0 as unsigned Q3.13, between 0x0800
-and 0x7FFF, with bits 31 to 16 zero. The table is written by the fit of an
-IDENTIFY and read by TRACK. A read returns zero while the chain's
-``CH_STATUS.SLOPE_VALID`` is clear.
+and the word holds ``P_i`` in bits 15 to 0 as unsigned Q3.13, with bits 31
+to 16 zero. The bin fitter writes values between 0x0800 and 0x7FFF. A read
+returns zero while the flag of the bank (``CH_STATUS.SLOPE_VALID0`` or
+``SLOPE_VALID1``) is clear. A read while the bin fitter runs is refused with
+``PSLVERR`` and returns zero. The bin fitter runs in the fit step of IDENTIFY
+and TRACK (see the sequencer description for the phases shown meanwhile) and
+for at most 60 clocks after an ABORT of that step.
 
-The window is read-only, and every write is refused with
-``ERR_REFUSED_WRITE``. A read while the bin fitter runs is refused with
-``PSLVERR`` and returns zero, because the table sits in a one-port RAM of the
-bin fitter. The bin fitter runs in the fit step of IDENTIFY and TRACK, which
-TRACK shows as PHASE_FIT and IDENTIFY runs beside PHASE_BASELINE, and for at
-most 60 clocks after an ABORT of that step. In the Macro build the window is
-unmapped.
+A write goes only to the chain's shadow bank and follows the rules of the
+shadow LUT window. It is refused with ``ERR_OWNED_STORE`` while a job owns
+the bank, with ``ERR_REFUSED_WRITE`` while the shadow window is closed, and
+with ``ERR_REFUSED_WRITE`` when it names the other bank or strobes fewer than
+four bytes. Bits 15 to 0 of ``PWDATA`` are stored and bits 31 to 16 are
+ignored. Writes are served while the bin fitter runs, because the tables of
+each chain and bank sit in their own RAM and the fitter only uses the banks
+of the job's chain, which APB cannot write at that time.
 
-A fit rewrites the table of its chain when it writes the LUT, whether or not
-the candidate is committed later. A fit that fails before its LUT write
-leaves the table as it was. TRACK does not change the table.
+The flag of a bank changes as follows.
+
+==================================================  ==========================================
+Event                                               Flag
+==================================================  ==========================================
+reset                                               both banks clear
+fit of IDENTIFY into the shadow bank                clear from its first slope write, set when
+                                                    the job's fit completes
+TRACK                                               the live bank's table is copied into the
+                                                    shadow bank, whose flag is clear from the
+                                                    first copied node and set when the fit
+                                                    completes
+commit or rollback                                  unchanged, so the table follows its set
+APB write into the shadow bank                      set once all 64 nodes have been written
+                                                    in the current APB load, clear before
+``CH_CTRL.DISCARD``                                 shadow bank clear
+datapath configuration write                        both banks clear
+==================================================  ==========================================
+
+An APB load of the slope table starts with the first slope write into the
+shadow bank, or with the first LUT or theta write that makes the bank an APB
+load (``BANKn_OWNER`` = 1), whichever comes first. It ends when a job takes
+the bank, when a commit changes the shadow bank, or when the bank is
+emptied. The first write of a new load clears the flag, so a set loaded over
+APB without its own slope table cannot be tracked. Note that slope writes
+alone do not make the bank an APB load for the bank manager, so IDENTIFY or
+TRACK can still claim the bank and replace the table until a LUT or theta
+write has been made.
+
+A set loaded over APB with its slope table and committed by VERIFY can be
+tracked. In the Small-cell build the sequencer takes the slope-valid flag of
+the live bank where the Macro build checks the theta-valid flag, so a TRACK
+whose live bank has no complete table ends with ``ERR_NO_COMMITTED`` in
+PHASE_IDLE before anything is captured.
 
 Capture window
 ~~~~~~~~~~~~~~
@@ -1372,16 +1415,16 @@ names.
 Write                                                         Code
 ============================================================  ===================
 unmapped address                                              ERR_REFUSED_WRITE
-read-only register or slope window                            ERR_REFUSED_WRITE
+read-only register                                            ERR_REFUSED_WRITE
 field value out of range (listed with each register)          ERR_REFUSED_WRITE
 window write with ``PSTRB`` not 0xF                           ERR_REFUSED_WRITE
 ``JOB_CMD`` other than ABORT while a job runs                 ERR_BUSY
 ``CH_CTRL.DPD_EN`` set with no committed bank, not held       ERR_NO_COMMITTED
 datapath configuration while not allowed                      ERR_REFUSED_WRITE
 alignment while a job owns the chain                          ERR_OWNED_STORE
-shadow LUT or theta into a bank owned by a job                ERR_OWNED_STORE
-shadow LUT or theta while the shadow window is closed         ERR_REFUSED_WRITE
-theta into the bank that is not the shadow bank               ERR_REFUSED_WRITE
+shadow LUT, theta or slope into a bank owned by a job         ERR_OWNED_STORE
+shadow LUT, theta or slope while the shadow window is closed  ERR_REFUSED_WRITE
+theta or slope into the bank that is not the shadow bank      ERR_REFUSED_WRITE
 ``CH_CTRL.DISCARD`` while a job owns the chain                ERR_OWNED_STORE
 capture window into PLAY or OBS                               ERR_REFUSED_WRITE
 capture window into REF while REF is locked                   ERR_OWNED_STORE
@@ -1500,10 +1543,13 @@ i_ref_locked        in     1                           REF is used by a job, REF
 o_ref_written       out    1                           a REF word was written through the window
 i_lut_sat           in     CHAINS                      one saturated LUT entry, counted
 i_slope_busy        in     1                           the bin fitter runs, slope reads refused
-i_slope_valid       in     CHAINS                      slope table of each chain valid
+i_slope_valid       in     CHAINS x 2                  slope table of each chain and bank valid
 o_slope_rd          out    1                           slope table read, only while not busy
-o_slope_rd_chain    out    CHAIN_W                     chain of the slope read
-o_slope_rd_node     out    NODE_W                      node of the slope read
+o_slope_wr          out    1                           slope table write into the shadow bank
+o_slope_chain       out    CHAIN_W                     chain of the slope access
+o_slope_bank        out    1                           bank of the slope access
+o_slope_node        out    NODE_W                      node of the slope access
+o_slope_wdata       out    BIN_SLOPE_W                 slope written
 i_slope_rd_data     in     BIN_SLOPE_W                 slope, the clock after the read
 o_cap_req           out    cap_req_t                   capture client ``CLIENT_APB``
 i_cap_rsp           in     cap_rsp_t                   capture client response

@@ -21,7 +21,6 @@ module ozk_bin_fit
     output logic o_fail,
     output err_e o_err,
     output logic [CORR_SAT_COUNT_W-1:0] o_sat_count,
-    output logic [CHAINS-1:0] o_slope_valid,
 
     output cap_req_t o_cap_req,
     input  cap_rsp_t i_cap_rsp,
@@ -34,15 +33,18 @@ module ozk_bin_fit
 
     output lut_write_t o_lut_wr,
 
-    input logic i_slope_rd,
-    input logic [CHAIN_W-1:0] i_slope_rd_chain,
-    input logic [NODE_W-1:0] i_slope_rd_node,
-    output logic [BIN_SLOPE_W-1:0] o_slope_rd_data
+    input logic [CHAINS-1:0][1:0] i_slope_valid,
+    output logic o_slope_en,
+    output logic o_slope_we,
+    output logic [CHAIN_W-1:0] o_slope_chain,
+    output logic o_slope_bank,
+    output logic [NODE_W-1:0] o_slope_node,
+    output logic [BIN_SLOPE_W-1:0] o_slope_wdata,
+    output logic o_slope_complete,
+    input logic [BIN_SLOPE_W-1:0] i_slope_rdata
 );
 
   localparam int LAST_NODE = LUT_NODES - 1;
-  localparam int SLOPE_DEPTH = CHAINS * LUT_NODES;
-  localparam int SLOPE_ADDR_W = $clog2(SLOPE_DEPTH);
   localparam int COUNT_W = CAP_INDEX_W + 1;
   localparam int SLOPE_PRODUCT_W = NODE_W + 1 + MAG_W;
 
@@ -88,7 +90,6 @@ module ozk_bin_fit
   logic [COUNT_W-1:0] taken_r;
   logic [NODE_W-1:0] node_r;
   err_e err_r;
-  logic [MAX_CHAINS-1:0] slope_valid_r;
   logic [CORR_SAT_COUNT_W-1:0] sat_count_r;
   logic signed [ADAPT_W-1:0] mu_r;
 
@@ -100,11 +101,19 @@ module ozk_bin_fit
 
   logic accepted;
   logic refused;
+  logic live_slope_valid;
   logic take;
   logic abort;
 
   assign accepted = i_start && state_r == STATE_IDLE;
-  assign refused = accepted && i_mode == SOLVE_TRACK && !slope_valid_r[i_chain];
+  assign refused  = accepted && i_mode == SOLVE_TRACK && !live_slope_valid;
+  always_comb begin
+    live_slope_valid = 1'b0;
+    for (int c = 0; c < CHAINS; c++) begin
+      if (i_chain == CHAIN_W'(c)) live_slope_valid = i_slope_valid[c][i_live_bank];
+    end
+  end
+
   assign abort = i_abort && state_r != STATE_IDLE && state_r != STATE_FAIL
       && state_r != STATE_ABORT;
 
@@ -220,12 +229,11 @@ module ozk_bin_fit
   assign o_lut_rd_bank = live_bank_r;
   assign o_lut_rd_node = lut_rd_node_r;
 
-  // slope table per chain
-  logic slope_enable;
-  logic slope_write;
-  logic [SLOPE_ADDR_W-1:0] slope_addr;
-  logic [BIN_SLOPE_W-1:0] slope_wdata;
-  logic [BIN_SLOPE_W-1:0] slope_rdata;
+  // slope table of the job's banks
+  // The fit writes the table of its shadow bank, and tracking copies the live
+  // bank's table into the shadow bank node by node, so the candidate carries
+  // the table it was built with. Nothing is written once the job is aborted.
+  logic solve_start;
   logic slope_wr_r;
   logic [NODE_W-1:0] slope_wr_node_r;
   logic [BIN_SLOPE_W-1:0] slope_wr_value_r;
@@ -233,50 +241,36 @@ module ozk_bin_fit
   logic invert_busy;
   logic invert_done;
 
-  function automatic logic [SLOPE_ADDR_W-1:0] slope_index(logic [CHAIN_W-1:0] chain,
-                                                          logic [NODE_W-1:0] node);
-    return SLOPE_ADDR_W'(32'(chain) * LUT_NODES + 32'(node));
-  endfunction
-
   always_comb begin
-    slope_enable = 1'b0;
-    slope_write  = 1'b0;
-    slope_addr   = slope_index(chain_r, node_r);
-    slope_wdata  = slope_wr_value_r;
-    if (slope_wr_r) begin
-      slope_enable = 1'b1;
-      slope_write  = 1'b1;
-      slope_addr   = slope_index(chain_r, slope_wr_node_r);
+    o_slope_en = 1'b0;
+    o_slope_we = 1'b0;
+    o_slope_bank = bank_r;
+    o_slope_node = node_r;
+    o_slope_wdata = slope_wr_value_r;
+    if (slope_wr_r && state_r != STATE_ABORT) begin
+      o_slope_en   = 1'b1;
+      o_slope_we   = 1'b1;
+      o_slope_node = slope_wr_node_r;
     end else if (state_r == STATE_INVERT_READ) begin
-      slope_enable = 1'b1;
+      o_slope_en = 1'b1;
     end else if (state_r == STATE_INVERT_WRITE) begin
-      slope_enable = 1'b1;
-      slope_write  = 1'b1;
-      slope_wdata  = slope_rounded;
-    end else if (state_r == STATE_READ) begin
-      slope_enable = track_r;
-    end else if (state_r == STATE_IDLE && i_slope_rd) begin
-      slope_enable = 1'b1;
-      slope_addr   = slope_index(i_slope_rd_chain, i_slope_rd_node);
+      o_slope_en = 1'b1;
+      o_slope_we = 1'b1;
+      o_slope_wdata = slope_rounded;
+    end else if (state_r == STATE_READ && track_r) begin
+      o_slope_en   = 1'b1;
+      o_slope_bank = live_bank_r;
+    end else if (solve_start && track_r) begin
+      o_slope_en = 1'b1;
+      o_slope_we = 1'b1;
+      o_slope_wdata = i_slope_rdata;
     end
   end
 
-  ozk_ram_sp #(
-      .DEPTH(SLOPE_DEPTH),
-      .WIDTH(BIN_SLOPE_W)
-  ) u_slope (
-      .i_clk  (i_clk),
-      .i_en   (slope_enable),
-      .i_we   (slope_write),
-      .i_addr (slope_addr),
-      .i_wdata(slope_wdata),
-      .o_rdata(slope_rdata)
-  );
-
-  assign o_slope_rd_data = slope_rdata;
+  assign o_slope_chain = chain_r;
+  assign o_slope_complete = state_r == STATE_DONE;
 
   // node solver
-  logic solve_start;
   logic solve_busy;
   logic solve_done;
   logic solve_filled;
@@ -291,7 +285,7 @@ module ozk_bin_fit
       .i_start    (solve_start),
       .i_track    (track_r),
       .i_acc      (acc_rd_data),
-      .i_slope    (slope_rdata),
+      .i_slope    (i_slope_rdata),
       .i_mu       (mu_r),
       .i_live     (table_r[node_r]),
       .o_busy     (solve_busy),
@@ -322,10 +316,9 @@ module ozk_bin_fit
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= STATE_IDLE;
-      o_done <= 1'b0;
-      o_fail <= 1'b0;
-      slope_valid_r <= '0;
-      err_r <= ERR_NONE;
+      o_done  <= 1'b0;
+      o_fail  <= 1'b0;
+      err_r   <= ERR_NONE;
     end else begin
       o_done <= 1'b0;
       o_fail <= 1'b0;
@@ -366,10 +359,6 @@ module ozk_bin_fit
             end
           end
           STATE_WRITE: begin
-            // the table is rewritten from here on, so it is invalid until done
-            if (!track_r) begin
-              slope_valid_r[chain_r] <= 1'b0;
-            end
             if (write_last) begin
               state_r <= STATE_SLOPE;
             end
@@ -390,9 +379,6 @@ module ozk_bin_fit
           STATE_DONE: begin
             state_r <= STATE_IDLE;
             o_done  <= 1'b1;
-            if (!track_r) begin
-              slope_valid_r[chain_r] <= 1'b1;
-            end
           end
           STATE_FAIL: begin
             state_r <= STATE_IDLE;
@@ -410,7 +396,6 @@ module ozk_bin_fit
 
   assign o_busy = state_r != STATE_IDLE;
   assign o_err = err_r;
-  assign o_slope_valid = slope_valid_r[CHAINS-1:0];
   assign o_sat_count = sat_count_r;
 
   // saturation count, visible to software
@@ -598,7 +583,7 @@ module ozk_bin_fit
       .i_rst_n      (i_rst_n),
       .i_start      (state_r == STATE_INVERT_START),
       .i_dividend   (SLOPE_DIVIDEND),
-      .i_divisor    (slope_rdata),
+      .i_divisor    (i_slope_rdata),
       .o_busy       (invert_busy),
       .o_done       (invert_done),
       .o_quotient   (invert_quotient),
@@ -628,8 +613,12 @@ module ozk_bin_fit
   a_writes_in_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lut_wr.valid |-> o_busy);
 
-  a_slope_read_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slope_rd |-> state_r == STATE_IDLE);
+  a_slope_write_shadow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slope_we |-> o_slope_bank == bank_r);
+
+  a_slope_live_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_slope_en && o_slope_bank != bank_r |-> track_r && !o_slope_we);
 
   a_lut_read_in_track :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lut_rd_req |-> track_r && o_busy);
@@ -639,7 +628,7 @@ module ozk_bin_fit
 
   a_segment_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == STATE_INVERT_START |-> slope_rdata >= BIN_SLOPE_W'(SEGMENT_MIN));
+      state_r == STATE_INVERT_START |-> i_slope_rdata >= BIN_SLOPE_W'(SEGMENT_MIN));
 
   a_fill_has_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

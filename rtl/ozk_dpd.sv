@@ -172,11 +172,15 @@ module ozk_dpd
   logic [STEP_W-1:0] auto_step;
   logic auto_step_valid;
   logic slope_busy;
-  logic [CHAINS-1:0] slope_valid;
+  logic [CHAINS-1:0][1:0] slope_valid;
   logic slope_rd;
-  logic [CHAIN_W-1:0] slope_rd_chain;
-  logic [NODE_W-1:0] slope_rd_node;
+  logic slope_wr;
+  logic [CHAIN_W-1:0] slope_chain;
+  logic slope_bank;
+  logic [NODE_W-1:0] slope_node;
+  logic [BIN_SLOPE_W-1:0] slope_wdata;
   logic [BIN_SLOPE_W-1:0] slope_rd_data;
+  bank_status_t [CHAINS-1:0] seq_bank_status;
 
   ozk_regs #(
       .CHAINS        (CHAINS),
@@ -258,8 +262,11 @@ module ozk_dpd
       .i_slope_busy     (slope_busy),
       .i_slope_valid    (slope_valid),
       .o_slope_rd       (slope_rd),
-      .o_slope_rd_chain (slope_rd_chain),
-      .o_slope_rd_node  (slope_rd_node),
+      .o_slope_wr       (slope_wr),
+      .o_slope_chain    (slope_chain),
+      .o_slope_bank     (slope_bank),
+      .o_slope_node     (slope_node),
+      .o_slope_wdata    (slope_wdata),
       .i_slope_rd_data  (slope_rd_data),
       .o_cap_req        (cap_apb_req),
       .i_cap_rsp        (cap_apb_rsp)
@@ -354,7 +361,7 @@ module ozk_dpd
       .o_orx_steer      (orx_steer),
       .o_ref_locked     (ref_locked),
       .i_ref_written    (ref_written),
-      .i_bank_status    (bank_status),
+      .i_bank_status    (seq_bank_status),
       .i_act_sel        (live_sel),
       .i_act_drain      (drain),
       .i_tap            (tap),
@@ -753,8 +760,9 @@ module ozk_dpd
     // no slope tables in this build, the register block leaves the window unmapped
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_slope;
-    assign unused_slope = ^{slope_rd, slope_rd_chain, slope_rd_node};
+    assign unused_slope = ^{slope_rd, slope_wr, slope_chain, slope_bank, slope_node, slope_wdata};
     /* verilator lint_on UNUSEDSIGNAL */
+    assign seq_bank_status = bank_status;
     assign slope_busy = 1'b0;
     assign slope_valid = '0;
     assign slope_rd_data = '0;
@@ -811,6 +819,13 @@ module ozk_dpd
     end
 
     logic [CORR_SAT_COUNT_W-1:0] sat_count;
+    logic fit_slope_en;
+    logic fit_slope_we;
+    logic [CHAIN_W-1:0] fit_slope_chain;
+    logic fit_slope_bank;
+    logic [NODE_W-1:0] fit_slope_node;
+    logic [BIN_SLOPE_W-1:0] fit_slope_wdata;
+    logic fit_slope_complete;
 
     ozk_bin_fit #(
         .CHAINS(CHAINS)
@@ -832,7 +847,6 @@ module ozk_dpd
         .o_fail          (fit_fail),
         .o_err           (fit_err),
         .o_sat_count     (sat_count),
-        .o_slope_valid   (slope_valid),
         .o_cap_req       (cap_corr_req),
         .i_cap_rsp       (cap_corr_rsp),
         .o_lut_rd_req    (fit_lut_rd_req),
@@ -841,13 +855,55 @@ module ozk_dpd
         .i_lut_rd_gnt    (fit_lut_rd_gnt),
         .i_lut_rd_data   (fit_lut_rd_data),
         .o_lut_wr        (job_lut_wr),
-        .i_slope_rd      (slope_rd),
-        .i_slope_rd_chain(slope_rd_chain),
-        .i_slope_rd_node (slope_rd_node),
-        .o_slope_rd_data (slope_rd_data)
+        .i_slope_valid   (slope_valid),
+        .o_slope_en      (fit_slope_en),
+        .o_slope_we      (fit_slope_we),
+        .o_slope_chain   (fit_slope_chain),
+        .o_slope_bank    (fit_slope_bank),
+        .o_slope_node    (fit_slope_node),
+        .o_slope_wdata   (fit_slope_wdata),
+        .o_slope_complete(fit_slope_complete),
+        .i_slope_rdata   (slope_rd_data)
+    );
+
+    // slope tables, one per chain and bank
+    ozk_bin_slope #(
+        .CHAINS(CHAINS)
+    ) u_bin_slope (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_job_en      (fit_slope_en),
+        .i_job_we      (fit_slope_we),
+        .i_job_chain   (fit_slope_chain),
+        .i_job_bank    (fit_slope_bank),
+        .i_job_node    (fit_slope_node),
+        .i_job_wdata   (fit_slope_wdata),
+        .i_job_complete(fit_slope_complete),
+        .o_rdata       (slope_rd_data),
+        .i_apb_rd      (slope_rd),
+        .i_apb_wr      (slope_wr),
+        .i_apb_chain   (slope_chain),
+        .i_apb_bank    (slope_bank),
+        .i_apb_node    (slope_node),
+        .i_apb_wdata   (slope_wdata),
+        .i_bank_status (bank_status),
+        .i_discard     (discard),
+        .i_config_clear(config_clear),
+        .i_config_chain(config_chain),
+        .o_valid       (slope_valid)
     );
 
     assign slope_busy = fit_busy;
+
+    // A Small-cell set has no theta. It can seed a TRACK when its bank holds
+    // a valid slope table, so the sequencer reads the slope-valid flags where
+    // the Macro build has the theta-valid ones.
+    always_comb begin
+      seq_bank_status = bank_status;
+      for (int c = 0; c < CHAINS; c++) begin
+        seq_bank_status[c].theta_valid = slope_valid[c];
+      end
+    end
 
     assign fit_writing = fit_busy;
     assign fit_phase = PHASE_FIT;

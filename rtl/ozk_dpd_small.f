@@ -58,6 +58,7 @@ rtl/ozk_bin_fetch.sv
 rtl/ozk_bin_acc.sv
 rtl/ozk_bin_node.sv
 rtl/ozk_bin_fit.sv
+rtl/ozk_bin_slope.sv
 rtl/ozk_seq_timer.sv
 rtl/ozk_seq_ilc.sv
 rtl/ozk_seq_trial.sv

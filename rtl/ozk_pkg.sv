@@ -542,7 +542,7 @@ package ozk_pkg;
   localparam logic [15:0] WIN_THETA_BASE = 16'h1000;
   localparam logic [15:0] WIN_THETA_SIZE = 16'h0800;
   localparam logic [15:0] WIN_SLOPE_BASE = 16'h2000;
-  localparam logic [15:0] WIN_SLOPE_SIZE = 16'h0400;
+  localparam logic [15:0] WIN_SLOPE_SIZE = 16'h0800;
   localparam logic [15:0] WIN_LUT_BASE = 16'h4000;
   localparam logic [15:0] WIN_LUT_SIZE = 16'h4000;
   localparam logic [15:0] WIN_CAP_BASE = 16'h8000;

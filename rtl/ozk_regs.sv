@@ -84,10 +84,13 @@ module ozk_regs
     input log_entry_t i_bank_log,
 
     input logic i_slope_busy,
-    input logic [CHAINS-1:0] i_slope_valid,
+    input logic [CHAINS-1:0][1:0] i_slope_valid,
     output logic o_slope_rd,
-    output logic [CHAIN_W-1:0] o_slope_rd_chain,
-    output logic [NODE_W-1:0] o_slope_rd_node,
+    output logic o_slope_wr,
+    output logic [CHAIN_W-1:0] o_slope_chain,
+    output logic o_slope_bank,
+    output logic [NODE_W-1:0] o_slope_node,
+    output logic [BIN_SLOPE_W-1:0] o_slope_wdata,
     input logic [BIN_SLOPE_W-1:0] i_slope_rd_data,
 
     output cap_req_t o_cap_req,
@@ -133,6 +136,7 @@ module ozk_regs
   logic [CHAIN_W-1:0] lut_chain;
   logic [BRANCH_W-1:0] lut_branch;
   logic [CHAIN_W-1:0] slope_chain;
+  logic slope_bank;
   logic theta_ok;
   logic lut_ok;
   logic slope_ok;
@@ -150,8 +154,9 @@ module ozk_regs
   assign lut_branch = i_paddr[11:8];
   assign lut_ok = int'(lut_chain) < CHAINS && int'(lut_branch) < BRANCHES;
   assign in_cap = i_paddr[15];
-  assign in_slope = i_paddr[15:10] == WIN_SLOPE_BASE[15:10];
-  assign slope_chain = i_paddr[9:8];
+  assign in_slope = i_paddr[15:11] == WIN_SLOPE_BASE[15:11];
+  assign slope_chain = i_paddr[10:9];
+  assign slope_bank = i_paddr[8];
   assign slope_ok = HAS_SLOPE && int'(slope_chain) < CHAINS;
 
   logic [15:0] word_addr;
@@ -329,8 +334,12 @@ module ozk_regs
   logic window_shadow;
   logic window_empty;
 
-  assign theta_bank   = i_paddr[8];
-  assign window_chain = in_theta ? theta_chain : lut_chain;
+  assign theta_bank = i_paddr[8];
+  always_comb begin
+    window_chain = lut_chain;
+    if (in_theta) window_chain = theta_chain;
+    if (in_slope) window_chain = slope_chain;
+  end
 
   always_comb begin
     window_store_err = ERR_REFUSED_WRITE;
@@ -381,7 +390,13 @@ module ozk_regs
       end
     end else if (in_slope) begin
       mapped = slope_ok;
-      write_err = ERR_REFUSED_WRITE;
+      if (i_pstrb != 4'hF) begin
+        write_err = ERR_REFUSED_WRITE;
+      end else if (window_store_err != ERR_NONE) begin
+        write_err = window_store_err;
+      end else if (slope_bank != window_shadow) begin
+        write_err = ERR_REFUSED_WRITE;
+      end
     end else if (in_cap) begin
       mapped = 1'b1;
       if (i_pstrb != 4'hF || page_mem != CAP_MEM_REF) begin
@@ -450,12 +465,15 @@ module ozk_regs
   always_comb begin
     slope_valid = 1'b0;
     for (int c = 0; c < CHAINS; c++) begin
-      if (slope_chain == CHAIN_W'(c)) slope_valid = i_slope_valid[c];
+      if (slope_chain == CHAIN_W'(c)) slope_valid = i_slope_valid[c][slope_bank];
     end
   end
 
-  assign o_slope_rd_chain = slope_chain;
-  assign o_slope_rd_node  = i_paddr[7:2];
+  assign o_slope_wr = commit && in_slope;
+  assign o_slope_chain = slope_chain;
+  assign o_slope_bank = slope_bank;
+  assign o_slope_node = i_paddr[7:2];
+  assign o_slope_wdata = i_pwdata[BIN_SLOPE_W-1:0];
 
   // A command reaches the sequencer one clock after its write, so BUSY also
   // covers that clock to keep a poll right behind the write from reading idle.

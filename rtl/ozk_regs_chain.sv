@@ -24,7 +24,7 @@ module ozk_regs_chain
     input logic i_guard_hit,
     input logic i_timeout_hit,
     input logic i_lut_sat,
-    input logic i_slope_valid,
+    input logic [1:0] i_slope_valid,
     input logic i_align_wr,
     input align_t i_align,
     input logic i_nmse_wr,
@@ -239,7 +239,7 @@ module ozk_regs_chain
   logic [31:0] status_word;
 
   assign status_word = {
-    9'd0,
+    8'd0,
     i_slope_valid,
     i_job_owns,
     i_bank_status.hold_valid && i_bank_status.hold_enable,

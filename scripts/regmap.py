@@ -125,7 +125,8 @@ reg(C,0x04,"CH_STATUS","Chain status.",[
  (19,19,"HOLD","RO","0","An enable or disable is held."),
  (20,20,"HOLD_ENABLE","RO","0","Value of the held enable or disable, 0 while HOLD is clear."),
  (21,21,"JOB","RO","0","A job owns the chain."),
- (22,22,"SLOPE_VALID","RO","0","The slope table of the chain is valid (Small-cell build, 0 in the Macro build).")])
+ (22,22,"SLOPE_VALID0","RO","0","Bank 0 holds a complete slope table (Small-cell build, 0 in the Macro build)."),
+ (23,23,"SLOPE_VALID1","RO","0","Bank 1 holds a complete slope table (Small-cell build, 0 in the Macro build).")])
 reg(C,0x08,"CH_PEAK_LIMIT","Peak limit.",[
  (15,0,"LIMIT","RW","0x7FFF","Output magnitude limit, LSB of a sample.")])
 reg(C,0x0C,"CH_GUARD_COUNT","Pairs clipped by the guard stage.",[

@@ -272,8 +272,10 @@
 #define OZK_CH_STATUS_HOLD_ENABLE_MASK           0x00100000u
 #define OZK_CH_STATUS_JOB_SHIFT                  21u
 #define OZK_CH_STATUS_JOB_MASK                   0x00200000u
-#define OZK_CH_STATUS_SLOPE_VALID_SHIFT          22u
-#define OZK_CH_STATUS_SLOPE_VALID_MASK           0x00400000u
+#define OZK_CH_STATUS_SLOPE_VALID0_SHIFT         22u
+#define OZK_CH_STATUS_SLOPE_VALID0_MASK          0x00400000u
+#define OZK_CH_STATUS_SLOPE_VALID1_SHIFT         23u
+#define OZK_CH_STATUS_SLOPE_VALID1_MASK          0x00800000u
 
 /* CH_PEAK_LIMIT */
 #define OZK_CH_PEAK_LIMIT_LIMIT_SHIFT            0u
@@ -321,7 +323,7 @@
 #define OZK_WIN_THETA_BASE                       0x1000u
 #define OZK_WIN_THETA(c, bank, k, imag)          (0x1000u + 0x200u * (unsigned)(c) + 0x100u * (unsigned)(bank) + 8u * (unsigned)(k) + 4u * (unsigned)(imag))
 #define OZK_WIN_SLOPE_BASE                       0x2000u
-#define OZK_WIN_SLOPE(c, node)                   (0x2000u + 0x100u * (unsigned)(c) + 4u * (unsigned)(node))
+#define OZK_WIN_SLOPE(c, bank, node)             (0x2000u + 0x200u * (unsigned)(c) + 0x100u * (unsigned)(bank) + 4u * (unsigned)(node))
 #define OZK_SLOPE_MASK                           0x0000FFFFu
 #define OZK_WIN_LUT_BASE                         0x4000u
 #define OZK_WIN_LUT(c, branch, node)             (0x4000u + 0x1000u * (unsigned)(c) + 0x100u * (unsigned)(branch) + 4u * (unsigned)(node))

@@ -2,7 +2,7 @@ TESTS += bin_fit_unit
 
 BIN_FIT_RTL = rtl/ozk_pkg.sv rtl/ozk_fp_pkg.sv rtl/ozk_ram_macro.sv rtl/ozk_ram_sp.sv \
   rtl/ozk_cordic_mag.sv rtl/ozk_seq_div.sv rtl/ozk_fp_to_fixed.sv rtl/ozk_bin_fetch.sv \
-  rtl/ozk_bin_acc.sv rtl/ozk_bin_node.sv rtl/ozk_bin_fit.sv
+  rtl/ozk_bin_acc.sv rtl/ozk_bin_node.sv rtl/ozk_bin_fit.sv rtl/ozk_bin_slope.sv
 BIN_FIT_UNIT_DIR := $(BUILD)/bin_fit_unit
 
 .PHONY: test-bin_fit_unit

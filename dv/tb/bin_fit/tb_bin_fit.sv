@@ -40,7 +40,7 @@ module tb_bin_fit;
   logic fail;
   err_e err;
   logic [CORR_SAT_COUNT_W-1:0] sat_count;
-  logic [CHAINS-1:0] slope_valid;
+  logic [CHAINS-1:0][1:0] slope_valid;
   cap_req_t cap_req;
   cap_rsp_t cap_rsp;
   logic lut_rd_req;
@@ -51,8 +51,20 @@ module tb_bin_fit;
   lut_write_t lut_wr;
   logic slope_rd;
   logic [CHAIN_W-1:0] slope_rd_chain;
+  logic slope_rd_bank;
   logic [NODE_W-1:0] slope_rd_node;
   logic [BIN_SLOPE_W-1:0] slope_rd_data;
+  logic slope_en;
+  logic slope_we;
+  logic [CHAIN_W-1:0] slope_chain;
+  logic slope_bank;
+  logic [NODE_W-1:0] slope_node;
+  logic [BIN_SLOPE_W-1:0] slope_wdata;
+  logic slope_complete;
+  bank_status_t [CHAINS-1:0] bank_status;
+
+  // the bank manager is not modelled, so no APB load ever opens
+  assign bank_status = '0;
 
   ozk_bin_fit #(
       .CHAINS(CHAINS)
@@ -74,7 +86,6 @@ module tb_bin_fit;
       .o_fail          (fail),
       .o_err           (err),
       .o_sat_count     (sat_count),
-      .o_slope_valid   (slope_valid),
       .o_cap_req       (cap_req),
       .i_cap_rsp       (cap_rsp),
       .o_lut_rd_req    (lut_rd_req),
@@ -83,10 +94,41 @@ module tb_bin_fit;
       .i_lut_rd_gnt    (lut_rd_gnt),
       .i_lut_rd_data   (lut_rd_data),
       .o_lut_wr        (lut_wr),
-      .i_slope_rd      (slope_rd),
-      .i_slope_rd_chain(slope_rd_chain),
-      .i_slope_rd_node (slope_rd_node),
-      .o_slope_rd_data (slope_rd_data)
+      .i_slope_valid   (slope_valid),
+      .o_slope_en      (slope_en),
+      .o_slope_we      (slope_we),
+      .o_slope_chain   (slope_chain),
+      .o_slope_bank    (slope_bank),
+      .o_slope_node    (slope_node),
+      .o_slope_wdata   (slope_wdata),
+      .o_slope_complete(slope_complete),
+      .i_slope_rdata   (slope_rd_data)
+  );
+
+  ozk_bin_slope #(
+      .CHAINS(CHAINS)
+  ) u_slope (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_job_en      (slope_en),
+      .i_job_we      (slope_we),
+      .i_job_chain   (slope_chain),
+      .i_job_bank    (slope_bank),
+      .i_job_node    (slope_node),
+      .i_job_wdata   (slope_wdata),
+      .i_job_complete(slope_complete),
+      .o_rdata       (slope_rd_data),
+      .i_apb_rd      (slope_rd),
+      .i_apb_wr      (1'b0),
+      .i_apb_chain   (slope_rd_chain),
+      .i_apb_bank    (slope_rd_bank),
+      .i_apb_node    (slope_rd_node),
+      .i_apb_wdata   ('0),
+      .i_bank_status (bank_status),
+      .i_discard     (1'b0),
+      .i_config_clear(1'b0),
+      .i_config_chain('0),
+      .o_valid       (slope_valid)
   );
 
   // stimulus and expected values from the NumPy model
@@ -344,9 +386,28 @@ module tb_bin_fit;
     end
   endtask
 
+  task automatic check_slope_table(input int table_chain, input logic table_bank,
+                                   input string name, output int exact);
+    exact = 0;
+    for (int n = 0; n < LUT_NODES; n++) begin
+      slope_rd = 1'b1;
+      slope_rd_chain = CHAIN_W'(table_chain);
+      slope_rd_bank = table_bank;
+      slope_rd_node = NODE_W'(n);
+      @(negedge clk);
+      slope_rd = 1'b0;
+      if (slope_rd_data == fit_slope[n]) begin
+        exact++;
+      end else if (errors < 20) begin
+        $display("ERROR %s slope node %0d: %04x, expected %04x", name, n, slope_rd_data,
+                 fit_slope[n]);
+      end
+    end
+  endtask
+
   // sequence
   logic ended_done, ended_fail;
-  int fit_exact, fit_clocks, slope_exact, track_exact, track_clocks, rerun_exact;
+  int fit_exact, fit_clocks, slope_exact, copy_exact, track_exact, track_clocks, rerun_exact;
   int fit_starved, track_starved;
   int abort_clocks;
 
@@ -355,6 +416,7 @@ module tb_bin_fit;
     abort = 1'b0;
     slope_rd = 1'b0;
     slope_rd_chain = '0;
+    slope_rd_bank = 1'b0;
     slope_rd_node = '0;
     mode = SOLVE_IDENTIFY;
     chain = '0;
@@ -389,21 +451,9 @@ module tb_bin_fit;
     check_reads(0, 1 << (FIT_LOG2_N - 3), "fit REF");
     check_reads(2, 1 << (FIT_LOG2_N - 3), "fit PLAY1");
 
-    // slope table of chain 0
-    slope_exact = 0;
-    for (int n = 0; n < LUT_NODES; n++) begin
-      slope_rd = 1'b1;
-      slope_rd_chain = '0;
-      slope_rd_node = NODE_W'(n);
-      @(negedge clk);
-      slope_rd = 1'b0;
-      if (slope_rd_data == fit_slope[n]) begin
-        slope_exact++;
-      end else begin
-        $display("ERROR slope node %0d: %04x, expected %04x", n, slope_rd_data, fit_slope[n]);
-      end
-    end
-    if (slope_exact != LUT_NODES || slope_valid != 2'b01) begin
+    // slope table of chain 0, bank 1
+    check_slope_table(0, 1'b1, "fit", slope_exact);
+    if (slope_exact != LUT_NODES || slope_valid != 4'b0010) begin
       $display("ERROR slope: %0d of 64 exact, valid %b", slope_exact, slope_valid);
       errors++;
     end
@@ -442,6 +492,13 @@ module tb_bin_fit;
     check_reads(0, 1 << (TRACK_LOG2_N - 3), "track REF");
     check_reads(1, 1 << (TRACK_LOG2_N - 3), "track PLAY0");
 
+    // the candidate in bank 0 carries the live bank's table
+    check_slope_table(0, 1'b0, "track copy", copy_exact);
+    if (copy_exact != LUT_NODES || slope_valid != 4'b0011) begin
+      $display("ERROR track copy: %0d of 64 exact, valid %b", copy_exact, slope_valid);
+      errors++;
+    end
+
     // abort in the middle of a fit
     load_memories(1'b1, 1);
     start_job(SOLVE_IDENTIFY, 1, CAP_MEM_PLAY1, FIT_LOG2_N, 1'b0, 1'b0);
@@ -458,7 +515,7 @@ module tb_bin_fit;
         errors++;
       end
     end
-    if (busy || cap_req.req || slope_valid != 2'b01 || clocks > ABORT_LIMIT) begin
+    if (busy || cap_req.req || slope_valid != 4'b0011 || clocks > ABORT_LIMIT) begin
       $display("ERROR abort: still busy or requesting, slope valid %b", slope_valid);
       errors++;
     end
@@ -489,7 +546,7 @@ module tb_bin_fit;
     for (int w = 0; w < CAP_WORDS; w++) ref_mem[w] = '0;
     start_job(SOLVE_IDENTIFY, 1, CAP_MEM_PLAY1, MIN_LOG2_N, 1'b0, 1'b0);
     wait_end(ended_done, ended_fail);
-    if (!ended_fail || err != ERR_PIVOT || writes != 0 || slope_valid != 2'b01) begin
+    if (!ended_fail || err != ERR_PIVOT || writes != 0 || slope_valid != 4'b0011) begin
       $display("ERROR empty fit: fail %0d err %0d writes %0d", ended_fail, err, writes);
       errors++;
     end
@@ -511,7 +568,7 @@ module tb_bin_fit;
     start_job(SOLVE_IDENTIFY, 1, CAP_MEM_PLAY1, FIT_LOG2_N, 1'b1, 1'b0);
     wait_end(ended_done, ended_fail);
     check_lut(fit_lut, "fit after reset", rerun_exact);
-    if (!ended_done || slope_valid != 2'b10) begin
+    if (!ended_done || slope_valid != 4'b1000) begin
       $display("ERROR fit after reset: done %0d slope valid %b", ended_done, slope_valid);
       errors++;
     end
@@ -538,7 +595,7 @@ module tb_bin_fit;
       end
       @(negedge clk);
     end
-    if (busy || clocks > ABORT_LIMIT || slope_valid != 2'b00) begin
+    if (busy || clocks > ABORT_LIMIT || slope_valid != 4'b0000) begin
       $display("ERROR abort in write: busy %0d for %0d clocks, slope valid %b", busy, clocks,
                slope_valid);
       errors++;
@@ -563,7 +620,7 @@ module tb_bin_fit;
         errors++;
       end
     end
-    if (busy || clocks > ABORT_LIMIT || slope_valid != 2'b00) begin
+    if (busy || clocks > ABORT_LIMIT || slope_valid != 4'b0000) begin
       $display("ERROR abort in slope: busy %0d for %0d clocks, slope valid %b", busy, clocks,
                slope_valid);
       errors++;
@@ -571,8 +628,8 @@ module tb_bin_fit;
 
     if (errors == 0) begin
       $display(
-          "PASS bin_fit_unit fit %0d/64 nodes exact (%0d filled, %0d saturated), slope %0d/64, track %0d/64 (%0d changed, %0d saturated), rerun %0d/64, fit N=8192 %0d clocks (%0d stalled), track N=%0d %0d clocks (%0d stalled), %0d grants, worst grant wait %0d, abort drain %0d clocks",
-          fit_exact, FIT_FILLED, FIT_SAT, slope_exact, track_exact, TRACK_CHANGED, TRACK_SAT,
+          "PASS bin_fit_unit fit %0d/64 nodes exact (%0d filled, %0d saturated), slope %0d/64, slope copy %0d/64, track %0d/64 (%0d changed, %0d saturated), rerun %0d/64, fit N=8192 %0d clocks (%0d stalled), track N=%0d %0d clocks (%0d stalled), %0d grants, worst grant wait %0d, abort drain %0d clocks",
+          fit_exact, FIT_FILLED, FIT_SAT, slope_exact, copy_exact, track_exact, TRACK_CHANGED, TRACK_SAT,
           rerun_exact, fit_clocks, fit_starved, 1 << TRACK_LOG2_N, track_clocks, track_starved,
           grants, worst_wait, abort_clocks);
     end else begin

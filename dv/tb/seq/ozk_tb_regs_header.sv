@@ -99,7 +99,7 @@ module ozk_tb_regs_header
     expect_value("OZK_WIN_THETA_BASE", WIN_THETA_BASE);
     expect_value("OZK_WIN_LUT_BASE", WIN_LUT_BASE);
     expect_value("OZK_WIN_SLOPE_BASE", WIN_SLOPE_BASE);
-    expect_value("OZK_WIN_SLOPE(1, 3)", WIN_SLOPE_BASE + 16'h0100 + 16'd12);
+    expect_value("OZK_WIN_SLOPE(1, 1, 3)", WIN_SLOPE_BASE + 16'h0200 + 16'h0100 + 16'd12);
     expect_value("OZK_SLOPE_MASK", (longint'(1) << BIN_SLOPE_W) - 1);
     expect_value("OZK_WIN_CAP_BASE", WIN_CAP_BASE);
     expect_value("OZK_ID_VALUE", ID_VALUE);
