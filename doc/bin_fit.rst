@@ -12,16 +12,19 @@ sequential divider. The result is written into the shadow bank through the
 bank manager's job LUT write stream.
 
 A job is started in one of two modes. A fit follows the ILC iterations and
-sets every node from yd in REF and u* in a PLAY buffer. It also stores a
-64-entry table of the amplifier's AM/AM slope per chain. A tracking run
-starts from the live LUT and moves each node by a step scaled with that slope
-towards the error measured on a live capture.
+sets every node from yd in REF and u* in a PLAY buffer. It also writes a
+64-entry table of the amplifier's AM/AM slope into the shadow bank beside the
+LUT. A tracking run starts from the live LUT and moves each node by a step
+scaled with the live bank's slope towards the error measured on a live
+capture, and it copies that slope table into the shadow bank with the
+candidate. The slope table is thus part of the coefficient set of a bank.
 
 ===================  =========================================================
 Module               Function
 ===================  =========================================================
 ``ozk_bin_fit``      job sequence, node table, neighbour fill, LUT write,
-                     slope table with its ``ozk_seq_div`` divider
+                     slope pass with its ``ozk_seq_div`` divider
+``ozk_bin_slope``    slope tables of every chain and bank, their valid flags
 ``ozk_bin_fetch``    capture memory client and two-word-pair buffer
 ``ozk_bin_acc``      magnitude, weighting and node sums in two one-port RAMs
 ``ozk_bin_node``     node solver with two ``ozk_seq_div`` dividers
@@ -83,12 +86,9 @@ reciprocal
 ``P_i = min(32767, (floor(2^27 / D_i) + 1) >> 1)``
 
 in Q3.13, so it also lies between 0.25 and 4.0. The segments are written
-into the table in node order during the LUT write, and then each one is read
-back, divided by a 28-bit ``ozk_seq_div`` and overwritten with ``P_i``. The
-second pass takes 32 clocks a node. The table of each chain is kept in the
-unit and marked valid (``o_slope_valid``) when its fit completes. A reset
-clears every valid flag. The table can be read through ``i_slope_rd`` while
-the unit is idle, and the data is on ``o_slope_rd_data`` on the next clock.
+into the table of the shadow bank in node order during the LUT write, and
+then each one is read back, divided by a 28-bit ``ozk_seq_div`` and
+overwritten with ``P_i``. The second pass takes 32 clocks a node.
 
 Tracking
 --------
@@ -126,12 +126,65 @@ compression moving at a quarter of the plain LMS step.
 The live entries are read through the actuator LUT read port of the chain,
 one node per grant in node order, while the samples are summed. Reading the
 actuator's LUT, rather than keeping a copy, makes tracking start from the
-set that is actually live. Note that the sequencer starts TRACK only on a
-live set with its theta-valid flag set, that is one built by IDENTIFY or
-TRACK, so a set loaded over APB and committed by VERIFY is not tracked. Tracking on a chain without a valid slope table fails at once with
-``ERR_NO_ALIGNMENT``. A run in which no node passes the fill limit fails with
-``ERR_PIVOT``. The candidate is written into the shadow bank like any other
-set and is verified by the sequencer before it is committed.
+set that is actually live. The slope ``P_i`` of each node is read from the
+live bank's table as the node is solved and written into the shadow bank's
+table on the next clock, so the candidate carries the table that built it.
+A tracking run whose live bank has no complete slope table fails at once
+with ``ERR_NO_ALIGNMENT``. The sequencer already refuses such a TRACK at its
+start, so this failure is not seen at the top level. A run in which no node
+passes the fill limit fails with ``ERR_PIVOT``. The candidate is written into
+the shadow bank like any other set and is verified by the sequencer before
+it is committed.
+
+Slope tables
+------------
+
+``ozk_bin_slope`` holds one table per chain and bank, each in its own
+one-port RAM of 64 words of 16 bits. The bin fitter only uses the two banks
+of its job's chain, whose shadow bank belongs to the job and whose live bank
+APB cannot write, so an APB write never meets a job access. APB writes are
+registered and reach the RAM on the clock after the access. APB reads are
+refused while the bin fitter runs. Read data is on
+``o_rdata`` on the clock after the read, from the table read last.
+
+A flag per bank (``o_valid``) tells whether the table is complete. It is
+cleared by the first slope write of a job into the bank and set when that
+job completes (``i_job_complete``), so an IDENTIFY or TRACK that ends early
+leaves the shadow bank invalid and the live bank untouched. Commit and
+rollback do not change it, because the table follows its bank.
+
+An APB load of a table is open from the first APB slope write into the
+shadow bank, or from the clock the bank status first shows the shadow bank
+owned by APB after a LUT or theta write, until a job owns the bank, the
+shadow bank changes or the bank is emptied. Opening a load clears the flag,
+and the flag is set by the write that completes all 64 nodes of the load.
+``CH_CTRL.DISCARD`` clears the flag of the shadow bank and a datapath
+configuration write clears both flags of the chain. Reset clears every
+flag.
+
+=================  ===  ========================  ==============================================
+Port               Dir  Type                      Description
+=================  ===  ========================  ==============================================
+i_job_en           in   logic                     bin fitter access
+i_job_we           in   logic                     bin fitter write
+i_job_chain        in   [CHAIN_W-1:0]             chain of the access
+i_job_bank         in   logic                     bank of the access
+i_job_node         in   [NODE_W-1:0]              node of the access
+i_job_wdata        in   [BIN_SLOPE_W-1:0]         slope written
+i_job_complete     in   logic                     the job's table is complete, one clock
+o_rdata            out  [BIN_SLOPE_W-1:0]         slope, the clock after a read
+i_apb_rd           in   logic                     APB read, only while the bin fitter is idle
+i_apb_wr           in   logic                     APB write into the shadow bank
+i_apb_chain        in   [CHAIN_W-1:0]             chain of the APB access
+i_apb_bank         in   logic                     bank of the APB access
+i_apb_node         in   [NODE_W-1:0]              node of the APB access
+i_apb_wdata        in   [BIN_SLOPE_W-1:0]         slope written over APB
+i_bank_status      in   CHAINS x bank_status_t    shadow bank and owners from the bank manager
+i_discard          in   logic                     ``CH_CTRL.DISCARD`` of ``i_config_chain``
+i_config_clear     in   logic                     datapath configuration write
+i_config_chain     in   [CHAIN_W-1:0]             chain of the discard or configuration write
+o_valid            out  CHAINS x 2                complete table per chain and bank
+=================  ===  ========================  ==============================================
 
 Number formats
 --------------
@@ -234,21 +287,21 @@ waiting for its grant is still held until granted, as the memory protocol
 requires, and its data is dropped. ``o_busy`` falls once the request, the
 sample pipeline and the dividers are empty, within 60 clocks (45 were
 measured for an abort during a division). The live LUT read request is
-withdrawn at once. The slope table of a fit is rewritten during its LUT
-write, so an abort in that phase leaves the chain without a valid table.
+withdrawn at once. No slope is written once the abort is taken. An abort
+after the first slope write of the job leaves the shadow bank without a
+valid table, and the live bank's table is never touched.
 
 =====================  ===========================================
 Code                   Condition
 =====================  ===========================================
 ``ERR_PIVOT``          no node reaches the fill limit
-``ERR_NO_ALIGNMENT``   tracking on a chain without a slope table
+``ERR_NO_ALIGNMENT``   tracking from a live bank without a slope table
 =====================  ===========================================
 
 Ports
 -----
 
-Parameter ``CHAINS`` is the number of slope tables (2 in the Small-cell
-build).
+Parameter ``CHAINS`` is the number of chains (2 in the Small-cell build).
 
 =====================  ===  ====================  ==================================================
 Port                   Dir  Type                  Description
@@ -270,7 +323,6 @@ o_done                 out  logic                 job finished after the last LU
 o_fail                 out  logic                 job failed, one clock
 o_err                  out  err_e                 code of the last failure
 o_sat_count            out  [15:0]                saturated nodes of the last job
-o_slope_valid          out  [CHAINS-1:0]          slope table of each chain valid
 o_cap_req              out  cap_req_t             capture memory, ``CLIENT_CORR``
 i_cap_rsp              in   cap_rsp_t             capture memory, ``CLIENT_CORR``
 o_lut_rd_req           out  logic                 live LUT read, held until granted
@@ -279,10 +331,15 @@ o_lut_rd_node          out  [NODE_W-1:0]          node read
 i_lut_rd_gnt           in   logic                 read taken
 i_lut_rd_data          in   lut_entry_t           entry, the clock after the grant
 o_lut_wr               out  lut_write_t           shadow LUT write stream, branch 0
-i_slope_rd             in   logic                 slope table read, idle only
-i_slope_rd_chain       in   [CHAIN_W-1:0]         chain
-i_slope_rd_node        in   [NODE_W-1:0]          node
-o_slope_rd_data        out  [BIN_SLOPE_W-1:0]     slope ``P_i``, the clock after the read
+i_slope_valid          in   CHAINS x 2            complete slope table per chain and bank
+o_slope_en             out  logic                 slope table access
+o_slope_we             out  logic                 slope table write
+o_slope_chain          out  [CHAIN_W-1:0]         chain of the job
+o_slope_bank           out  logic                 shadow bank, or the live bank for a tracking read
+o_slope_node           out  [NODE_W-1:0]          node
+o_slope_wdata          out  [BIN_SLOPE_W-1:0]     segment, slope or copied slope
+o_slope_complete       out  logic                 the shadow bank's table is complete, one clock
+i_slope_rdata          in   [BIN_SLOPE_W-1:0]     slope, the clock after the read
 =====================  ===  ====================  ==================================================
 
 The actuator LUT read port answers on the clock after ``i_lut_rd_en``, so a
@@ -292,10 +349,12 @@ register block does not read it in the same clock.
 Verification
 ------------
 
-``make test-bin_fit_unit`` runs the unit against a behavioral capture memory
+``make test-bin_fit_unit`` runs the unit with ``ozk_bin_slope`` beside it
+against a behavioral capture memory
 that grants slot 3 at random, with up to two competing grants in a row, and
 returns noise outside ``rvalid``. The LUT read port is granted at random
-half of the time. Expected values come from the reference model
+half of the time. The slope tables see no APB write and a bank status of
+zero, so their APB load rules are left to the top-level tests. Expected values come from the reference model
 (``ozk_model.bin_fit``), an integer model of the sums, the node solver, the
 fill, the slope table and the tracking update, through
 ``dv/tb/bin_fit/bin_fit_cases.py``. The fit stimulus has no samples between
@@ -313,12 +372,14 @@ slope at node 60 is below half the slope at node 10.
 Check                                    Result
 =======================================  =============================================
 fit, N = 8,192, 64 nodes                 64 exact, 59 filled, 2 saturated
-slope table of the fitted chain          64 exact
+slope table of the fitted bank           64 exact
 tracking, N = 8,192                      64 exact, 58 nodes changed, 2 saturated
+slope table copied by tracking           64 exact, both banks valid
 tracking on a chain without slope table  ``ERR_NO_ALIGNMENT``, no write
 fit on zero REF                          ``ERR_PIVOT``, no write
 abort in the sums and in a division      no done, fail or write, idle within 45 clocks
-abort in the LUT write                   no write after idle, slope table invalid
+abort in the LUT write                   no write after idle, slope table of the bank
+                                         invalid
 abort in the slope division              no done, fail or write, slope table invalid,
                                          idle within 60 clocks
 reset in a fit, start on the next clock  64 exact

@@ -105,8 +105,6 @@ module ozk_bin_fit
   logic take;
   logic abort;
 
-  assign accepted = i_start && state_r == STATE_IDLE;
-  assign refused  = accepted && i_mode == SOLVE_TRACK && !live_slope_valid;
   always_comb begin
     live_slope_valid = 1'b0;
     for (int c = 0; c < CHAINS; c++) begin
@@ -114,6 +112,8 @@ module ozk_bin_fit
     end
   end
 
+  assign accepted = i_start && state_r == STATE_IDLE;
+  assign refused = accepted && i_mode == SOLVE_TRACK && !live_slope_valid;
   assign abort = i_abort && state_r != STATE_IDLE && state_r != STATE_FAIL
       && state_r != STATE_ABORT;
 

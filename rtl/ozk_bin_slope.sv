@@ -32,6 +32,30 @@ module ozk_bin_slope
 
   localparam int BANKS = 2;
 
+  // APB writes are registered, so the APB decode does not reach the RAMs
+  logic apb_wr_r;
+  logic [CHAIN_W-1:0] apb_chain_r;
+  logic apb_bank_r;
+  logic [NODE_W-1:0] apb_node_r;
+  logic [BIN_SLOPE_W-1:0] apb_wdata_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      apb_wr_r <= 1'b0;
+    end else begin
+      apb_wr_r <= i_apb_wr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_apb_wr) begin
+      apb_chain_r <= i_apb_chain;
+      apb_bank_r  <= i_apb_bank;
+      apb_node_r  <= i_apb_node;
+      apb_wdata_r <= i_apb_wdata;
+    end
+  end
+
   // tables, one RAM per chain and bank so APB never waits for the bin fitter
   logic [BIN_SLOPE_W-1:0] table_rdata[CHAINS][BANKS];
   logic [CHAIN_W-1:0] read_chain_r;
@@ -40,20 +64,22 @@ module ozk_bin_slope
   for (genvar c = 0; c < CHAINS; c++) begin : g_chain
     for (genvar b = 0; b < BANKS; b++) begin : g_bank
       logic job_here;
-      logic apb_here;
+      logic write_here;
+      logic read_here;
 
-      assign job_here = i_job_en && i_job_chain == CHAIN_W'(c) && i_job_bank == 1'(b);
-      assign apb_here = (i_apb_rd || i_apb_wr) && i_apb_chain == CHAIN_W'(c) && i_apb_bank == 1'(b);
+      assign job_here   = i_job_en && i_job_chain == CHAIN_W'(c) && i_job_bank == 1'(b);
+      assign write_here = apb_wr_r && apb_chain_r == CHAIN_W'(c) && apb_bank_r == 1'(b);
+      assign read_here  = i_apb_rd && i_apb_chain == CHAIN_W'(c) && i_apb_bank == 1'(b);
 
       ozk_ram_sp #(
           .DEPTH(LUT_NODES),
           .WIDTH(BIN_SLOPE_W)
       ) u_table (
           .i_clk  (i_clk),
-          .i_en   (job_here || apb_here),
-          .i_we   (job_here ? i_job_we : i_apb_wr),
-          .i_addr (job_here ? i_job_node : i_apb_node),
-          .i_wdata(job_here ? i_job_wdata : i_apb_wdata),
+          .i_en   (job_here || write_here || read_here),
+          .i_we   (job_here ? i_job_we : write_here),
+          .i_addr (job_here ? i_job_node : (write_here ? apb_node_r : i_apb_node)),
+          .i_wdata(job_here ? i_job_wdata : apb_wdata_r),
           .o_rdata(table_rdata[c][b])
       );
     end
@@ -100,7 +126,7 @@ module ozk_bin_slope
 
       shadow = i_bank_status[c].shadow;
       owner = i_bank_status[c].owner[shadow];
-      node_bit = LUT_NODES'(1) << i_apb_node;
+      node_bit = LUT_NODES'(1) << apb_node_r;
 
       // load boundaries
       if (shadow != shadow_r[c] || owner == OWNER_JOB) begin
@@ -111,7 +137,7 @@ module ozk_bin_slope
         valid_nxt[c][shadow] = 1'b0;
       end
 
-      if (i_apb_wr && i_apb_chain == CHAIN_W'(c)) begin
+      if (apb_wr_r && apb_chain_r == CHAIN_W'(c)) begin
         written_nxt[c] = (loading_nxt[c] ? written_nxt[c] : '0) | node_bit;
         loading_nxt[c] = 1'b1;
         valid_nxt[c][shadow] = &written_nxt[c];
@@ -158,18 +184,22 @@ module ozk_bin_slope
 `ifndef SYNTHESIS
   // verilog_format: off
   a_apb_read_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apb_rd |-> !i_job_en);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apb_rd |-> !i_job_en && !apb_wr_r);
 
   a_apb_not_both :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_apb_rd && i_apb_wr));
 
   a_apb_write_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_apb_wr && i_job_en |-> i_apb_chain != i_job_chain || i_apb_bank != i_job_bank);
+      apb_wr_r && i_job_en |-> apb_chain_r != i_job_chain || apb_bank_r != i_job_bank);
 
   a_apb_write_shadow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_apb_wr |-> int'(i_apb_chain) < CHAINS && i_apb_bank == i_bank_status[i_apb_chain].shadow);
+
+  a_apb_shadow_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      apb_wr_r |-> apb_bank_r == i_bank_status[apb_chain_r].shadow);
 
   a_complete_not_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_job_complete && i_job_en));
