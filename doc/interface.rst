@@ -255,15 +255,21 @@ input, starting at the first valid pair after the capture starts. With
 
 Both builds run the same jobs with the same steps, checks and results. In the
 Small-cell build the fit of IDENTIFY and TRACK is made by the bin fitter in
-place of the correlator, solver and LUT generator, and it shows only the
-phase FIT. ``SOLVER_*`` other than ``TRACK_MU`` and the coefficient map have
-no effect there. The slope table that the TRACK update needs is written by
-the fit of IDENTIFY and can be read through the slope window. The TRACK
-update leaves out samples below ``TRACK_AMP_THRESHOLD``, which has no effect
-in the Macro build. Unlike a solve or LUT build, the bin fitter is stopped
-by an ABORT or a failure at once and is idle within 60 clocks. A TRACK of a
-chain whose table is not valid, because an IDENTIFY ended while its fit wrote
-the table, ends with ``ERR_NO_ALIGNMENT`` in phase FIT.
+place of the correlator, solver and LUT generator, and the phases shown
+while it runs are given in the sequencer description. ``SOLVER_*`` other
+than ``TRACK_MU`` and the coefficient map have no effect there. Every bank
+holds an AM/AM slope table as part of its set. The fit of IDENTIFY writes the
+table into the shadow bank with the candidate LUT, TRACK copies the live
+bank's table into the shadow bank, and software can load a table through the
+slope window under the rules of the shadow LUT. The table becomes live with
+its set on commit and stays with the rejected set on rollback. TRACK needs a
+complete table in the live bank (``CH_STATUS.SLOPE_VALID0`` or
+``SLOPE_VALID1``) and otherwise ends with ``ERR_NO_COMMITTED`` in PHASE_IDLE,
+so a set loaded over APB with its slope table and committed by VERIFY can be
+tracked. The TRACK update leaves out samples below ``TRACK_AMP_THRESHOLD``,
+which has no effect in the Macro build. Unlike a solve or LUT build, the bin
+fitter is stopped by an ABORT or a failure at once and is idle within 60
+clocks.
 
 Abort
 ~~~~~
@@ -375,8 +381,8 @@ stays low until the first valid pair that entered after reset reaches the
 output. The chain and ORx inputs are ignored in every clock in which
 ``i_rst_n`` is low. After reset every chain is in bypass with
 both banks empty, REF is marked empty, per-chain alignment is unknown, the
-sequencer is idle and the error log is empty. In the Small-cell build every
-slope table is marked invalid. Control state is reset. LUT,
+sequencer is idle and the error log is empty. In the Small-cell build the
+slope table of every bank is marked invalid. Control state is reset. LUT,
 RAM and datapath contents are not, and nothing reads them before they are
 written. The tap line history is reset to zero, so the first output pairs
 after reset are exact.

@@ -134,19 +134,14 @@ Weaknesses
        of the bound were measured only at N = 1,024 with 16 lags, and
        ``identify_abort_phases`` still checks the ALIGN row with its former
        N/2 term, which is stricter than the specification now states.
-   * - Small-cell tracking details
-     - If an IDENTIFY ends while the bin fitter writes the slope table, the
-       table becomes invalid and TRACK fails with ``ERR_NO_ALIGNMENT`` until
-       the next IDENTIFY. An IDENTIFY whose candidate is rolled back still
-       replaces the slope table of its chain, so a later TRACK scales its
-       update of the live set with the slope of the rejected fit. The slope
-       window is read-only, so a set loaded over APB has no slope table of
-       its own, and such a set committed by VERIFY cannot be tracked because
-       its theta-valid flag is clear. A Small-cell IDENTIFY shows
-       PHASE_BASELINE in ``JOB_STATUS`` while the bin fitter runs and then
-       PHASE_LUT for a few clocks, and a TRACK shows PHASE_FIT and then
-       PHASE_LUT, although the sequencer document says the bin fitter
-       reports PHASE_FIT for its whole run.
+   * - Small-cell slope loads
+     - Slope window writes alone do not make the shadow bank an APB load for
+       the bank manager, so until a LUT or theta write is made an IDENTIFY or
+       TRACK can claim the bank and replace the table. The APB load rules of
+       ``ozk_bin_slope`` are tested only for a load that writes slopes, then
+       the LUT, then the last slope (``small_load``). DISCARD, a datapath
+       configuration write and a LUT-only load, which must each leave the
+       bank without a valid table, are not run by any test.
    * - Small-cell TRACK scoring
      - ``small_track`` reconstructs the live x as the rotation of the traffic
        period that best matches the error, because the verification capture

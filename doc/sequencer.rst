@@ -191,14 +191,26 @@ In the Small-cell build the fit step of IDENTIFY and TRACK is the bin fitter
 (``ozk_bin_fit``), started and awaited through the same start, abort, done
 and fail signals. After the iterations it sets every node of the shadow LUT
 from yd in REF and u* in the last PLAY buffer while the baseline runs, and it
-stores the AM/AM slope table of the chain. In TRACK it reads the live LUT and
-moves each node by the slope-scaled step towards the error that the tracking
-pass wrote into PLAY0. A TRACK of a chain whose slope table is not valid,
-because an IDENTIFY ended while its fit wrote the table, fails with
-``ERR_NO_ALIGNMENT`` in PHASE_FIT. The bin fitter reports PHASE_FIT for its
-whole run, so SOLVE and LUT never appear in this build. An unwind stops it
-at once instead of letting it finish. Trial, verification
-and decision are those of the Macro build.
+writes the AM/AM slope table of the shadow bank. In TRACK it reads the live
+LUT and moves each node by the step scaled with the live bank's slope table
+towards the error that the tracking pass wrote into PLAY0, and it copies
+that table into the shadow bank. The table is part of the set, so it is
+committed and rolled back with the LUT. A set is trackable in this build
+when its bank holds a complete slope table, and the TRACK check at the start
+and the timer's choice of a chain to track use that flag in place of the
+theta-valid flag. A TRACK whose live bank has
+no complete table therefore ends with ``ERR_NO_COMMITTED`` in PHASE_IDLE. An
+unwind stops the bin fitter at once instead of letting it finish. Trial,
+verification and decision are those of the Macro build.
+
+``JOB_STATUS`` shows the step that the sequence waits on, as in the Macro
+build, where the baseline likewise hides the phases of the fit running
+beside it. While the bin fitter runs, IDENTIFY shows PHASE_BASELINE until the
+baseline capture and its NMSE pass are done and PHASE_FIT after that, and
+TRACK shows PHASE_FIT. The bin fitter itself reports PHASE_FIT, which is the
+phase of a failure it raises. PHASE_LUT follows in both jobs for the few
+clocks in which the bank is marked built (``BANK_OP_BUILT``), after the bin
+fitter has finished. PHASE_SOLVE never appears in this build.
 
 MONITOR takes a live capture through the live set, writes the NMSE norms of
 the chain and raises ``IRQ_STATUS.NMSE_ALARM`` when
