@@ -142,6 +142,11 @@ Weaknesses
        the LUT, then the last slope (``small_load``). DISCARD, a datapath
        configuration write and a LUT-only load, which must each leave the
        bank without a valid table, are not run by any test.
+   * - Slope tables not timed
+     - The ``bin_fit`` figures of the sign-off document were taken while
+       ``ozk_bin_fit`` still held the slope RAM. ``ozk_bin_slope`` and the
+       slope write decode of the register block have not been synthesized
+       or timed since.
    * - Small-cell TRACK scoring
      - ``small_track`` reconstructs the live x as the rotation of the traffic
        period that best matches the error, because the verification capture

@@ -1273,21 +1273,73 @@ phase drift, and a TRACK on a well-linearized chain would fail this check.
 
 ``small_slope`` starts from a random initial state (Verilator
 ``+verilator+rand+reset+2``), runs the identification of ``small_identify``
-and then reads the slope table of chain 0 through the slope window. Every
-entry must equal the slope table of the model's fit and the one derived from
-the LUT read back, the table of chain 1 must read zero with ``SLOPE_VALID``
-clear, and two writes into the window must be refused and logged with their
+and then reads the slope table of the live bank of chain 0 through the slope
+window. Every entry must equal the slope table of the model's fit and the one
+derived from the LUT read back, the table of chain 1 must read zero, every
+other bank must show its ``SLOPE_VALID`` flag clear, and a write into the
+live bank and a write with two strobes must be refused and logged with their
 chains. A TRACK then runs with ``TRACK_AMP_THRESHOLD`` at 5,120 while
 ``ILC_AMP_THRESHOLD`` stays at 1,024. Its candidate must equal the model's
 update at 5,120, and the model's updates at the two thresholds must differ, so
 the check tells the two registers apart. During the TRACK one slope read is
 made between every two status polls. A read must return the table read before
 the job, or be refused with a poll on either side showing PHASE_FIT, and the
-test needs at least one read of each kind. The table must be unchanged after
-the job.
+test needs at least one read of each kind. After the job both banks must be
+valid and the live bank must hold the table read before the job.
 ``make test-small_slope`` passes with 64 of 64 slope entries equal to the
-model, 376 reads served and 648 refused during the TRACK, and a candidate
+model, 1,807 reads served and 648 refused during the TRACK, and a candidate
 equal to the model in all 64 nodes, 9 of which differ at 1,024.
+
+Four tests check that the slope table belongs to its bank. Each starts with
+the identification of ``small_identify`` and ends with one TRACK after the
+drift above, scored like ``small_track`` against the model's update from the
+live LUT and the slope table that the live bank must hold. The scoring also
+computes the model's update with a second table where the test has one, and
+the two updates must differ, so the check tells the tables apart.
+
+``small_rollback`` steps the PA by -0.8 dB and 6 degrees, runs a second
+IDENTIFY with ``MARGIN`` = 0xFFFF and steps the PA back once the job shows
+PHASE_TRIAL, so the candidate loses against the live set and is rolled back.
+The live bank must keep the model's slope table of the first fit, and the
+shadow bank must hold the model's table of the rejected LUT, which must
+differ from it. The TRACK is scored with the live table, and the rejected
+table is the second one.
+
+``small_load`` writes the slopes of nodes 0 to 62 into the shadow bank, then
+the identified LUT, then the slope of node 63. ``SLOPE_VALID`` must stay
+clear until the last write, a slope write into the live bank must be refused
+with ``ERR_REFUSED_WRITE``, and the table must read back as written. VERIFY
+with ``MARGIN`` = 1 commits the load. The TRACK is scored with the loaded
+table, and the table of the fit is the second one.
+
+``small_abort`` sends ABORT to a second IDENTIFY after 80 slope writes of its
+fit. The bin fitter must see the abort after more than 64 and fewer than 128
+slope writes, that is while it inverts the segments. The job must end with
+``ERR_ABORTED``, the shadow bank's flag must be clear, the live table must be
+unchanged and 4,096 clocks of traffic must leave bit-exactly through the live
+set before the TRACK.
+
+``small_phases`` reads ``JOB_STATUS`` back to back while the bin fitter runs.
+A read counts when the fitter is busy both before and after it. IDENTIFY must
+show PHASE_BASELINE and then at most PHASE_FIT, and TRACK only PHASE_FIT, as
+the sequencer description gives. ``small_rollback`` applies the same check to
+its second IDENTIFY.
+
+==============================  ===================================================================
+Target                          Result
+==============================  ===================================================================
+``make test-small_rollback``    second IDENTIFY rolled back (``ERR_NOT_BETTER``) with all 64
+                                slopes apart from the live table, live table kept, TRACK
+                                candidate 64 of 64 equal to the model, 33 nodes differ with the
+                                rejected table
+``make test-small_load``        64 loaded slopes read back, VERIFY committed, TRACK candidate
+                                64 of 64 equal to the model, 33 nodes differ with the fit's table
+``make test-small_abort``       ABORT seen after 80 of 128 slope writes, ``ERR_ABORTED``, live
+                                table kept, 3,996 traffic pairs exact, TRACK candidate 64 of 64
+                                equal to the model
+``make test-small_phases``      IDENTIFY showed PHASE_BASELINE only, because the fit ended before
+                                the baseline, and TRACK PHASE_FIT only
+==============================  ===================================================================
 
 Design-review tests
 -------------------

@@ -222,6 +222,12 @@
   longint unsigned abort_cycle;
   int busy_phase;
   bit busy_sent;
+
+`ifdef OZK_TB_SMALL
+  // distinct JOB_STATUS phases read while the bin fitter ran, in order
+  string fit_phases;
+  int fit_phase_last;
+`endif
   bit lut_pending;
   string lut_path;
   bit lut_read_in_verify;
@@ -242,6 +248,10 @@
     ref0_pending = 0;
     ref0_valid = 1'b0;
     foreach (phase_seen[p]) phase_seen[p] = 1'b0;
+`ifdef OZK_TB_SMALL
+    fit_phases = "";
+    fit_phase_last = -1;
+`endif
   endtask
 
   task automatic start_job(input job_e job, input int c, input bit use_ref = 1'b0);
@@ -266,9 +276,20 @@
     logic [31:0] status;
     int phase;
     int iteration;
+`ifdef OZK_TB_SMALL
+    bit fitting;
+    fitting = u_dut.u_dpd.g_bin_fit.u_bin_fit.o_busy;
+`endif
     reg_read(REG_JOB_STATUS, status);
     phase = int'(status[15:12]);
     iteration = int'(status[27:24]);
+`ifdef OZK_TB_SMALL
+    // busy before and after the read means busy in its setup clock
+    if (fitting && u_dut.u_dpd.g_bin_fit.u_bin_fit.o_busy && phase != fit_phase_last) begin
+      fit_phases = fit_phases == "" ? $sformatf("%0d", phase) : $sformatf("%s,%0d", fit_phases, phase);
+      fit_phase_last = phase;
+    end
+`endif
     if (phase != phase_now || iteration != iteration_now) begin
       phase_now = phase;
       iteration_now = iteration;

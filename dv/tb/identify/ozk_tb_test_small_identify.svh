@@ -4,6 +4,39 @@
   localparam int SMALL_ITERATIONS = 6;
   localparam real SMALL_MU = 0.5;
   localparam logic [31:0] SMALL_MU_FP32 = 32'h3F00_0000;
+  localparam int SLOPE_VALID_BIT = 22;
+
+  // slope window
+  function automatic logic [15:0] slope_addr(int c, int bank, int node);
+    return WIN_SLOPE_BASE + 16'(c * 'h200 + bank * 'h100 + node * 4);
+  endfunction
+
+  task automatic read_slope_table(input int c, input int bank, input string path,
+                                  output int values[LUT_NODES]);
+    int fd;
+    logic [31:0] word;
+    fd = 0;
+    if (path != "") begin
+      fd = $fopen(path, "w");
+      if (fd == 0) $fatal(1, "cannot open %s", path);
+    end
+    for (int node = 0; node < LUT_NODES; node++) begin
+      reg_read(slope_addr(c, bank, node), word);
+      values[node] = int'(word);
+      if (fd != 0) $fwrite(fd, "%0d %0d\n", node, word);
+    end
+    if (fd != 0) $fclose(fd);
+  endtask
+
+  task automatic expect_slope_valid(input int c, input int bank, input bit valid,
+                                    input string where);
+    logic [31:0] status;
+    reg_read(chain_reg(c, CH_STATUS), status);
+    if (status[SLOPE_VALID_BIT+bank] != valid) begin
+      fail($sformatf("%s: CH%0d_STATUS.SLOPE_VALID%0d is %0d", where, c, bank,
+                     status[SLOPE_VALID_BIT+bank]));
+    end
+  endtask
 
   task automatic small_bring_up();
     logic [31:0] margin;
@@ -48,6 +81,7 @@
     wait_job(400000, 1'b1, result);
     info("result", $sformatf("%0d", result));
     info("job_clocks", $sformatf("%0d", last_job_clocks));
+    info("identify_fit_phases", fit_phases);
     if (result != ERR_NONE) fail($sformatf("IDENTIFY ended with code %0d", result));
     if (!last_irq_status[IRQ_JOB_DONE]) fail("IDENTIFY raised no JOB_DONE");
     if (lut_pending) fail("IDENTIFY never showed PHASE_VERIFY, LUT not read");
@@ -93,6 +127,7 @@
       info({prefix, "result"}, $sformatf("%0d", result));
       info({prefix, "start"}, $sformatf("%0d", job_start_cycle));
       info({prefix, "end"}, $sformatf("%0d", job_end_cycle));
+      info({prefix, "fit_phases"}, fit_phases);
       if (result != ERR_NONE && result != ERR_NOT_BETTER) begin
         fail($sformatf("TRACK %0d ended with code %0d", n, result));
       end

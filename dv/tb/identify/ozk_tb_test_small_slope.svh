@@ -3,35 +3,6 @@
   localparam logic [15:0] SLOPE_TRACK_THRESHOLD = 16'h1400;
   localparam int SLOPE_MIN = 2048;
   localparam int SLOPE_MAX = 32767;
-  localparam int SLOPE_VALID_BIT = 22;
-
-  function automatic logic [15:0] slope_addr(int c, int node);
-    return WIN_SLOPE_BASE + 16'(c * 'h100 + node * 4);
-  endfunction
-
-  task automatic read_slope_table(input int c, input string path, output int values[LUT_NODES]);
-    int fd;
-    logic [31:0] word;
-    fd = 0;
-    if (path != "") begin
-      fd = $fopen(path, "w");
-      if (fd == 0) $fatal(1, "cannot open %s", path);
-    end
-    for (int node = 0; node < LUT_NODES; node++) begin
-      reg_read(slope_addr(c, node), word);
-      values[node] = int'(word);
-      if (fd != 0) $fwrite(fd, "%0d %0d\n", node, word);
-    end
-    if (fd != 0) $fclose(fd);
-  endtask
-
-  task automatic expect_slope_valid(input int c, input bit valid, input string where);
-    logic [31:0] status;
-    reg_read(chain_reg(c, CH_STATUS), status);
-    if (status[SLOPE_VALID_BIT] != valid) begin
-      fail($sformatf("%s: CH%0d_STATUS.SLOPE_VALID is %0d", where, c, status[SLOPE_VALID_BIT]));
-    end
-  endtask
 
   // Waits for the job interrupt like wait_job, with one slope window read
   // between two status polls. A read must either return the table read
@@ -56,7 +27,7 @@
       end
       poll_status();
       phase_before = phase_now;
-      u_apb.access(1'b0, slope_addr(chain, node), 32'h0, 4'h0, data, slverr);
+      u_apb.access(1'b0, slope_addr(chain, 0, node), 32'h0, 4'h0, data, slverr);
       poll_status();
       if (slverr) begin
         refused++;
@@ -88,32 +59,36 @@
     int other[LUT_NODES];
     int after[LUT_NODES];
     logic [31:0] word;
+    logic [31:0] status;
     err_e result;
     int served;
     int refused;
+    int live_bank;
 
     small_identify_sequence();
 
-    // table of the identified chain, and the empty table of the other one
-    expect_slope_valid(chain, 1'b1, "after IDENTIFY");
-    expect_slope_valid(1 - chain, 1'b0, "after IDENTIFY");
-    read_slope_table(chain, "slope_identify.txt", slopes);
+    // table of the identified chain's live bank, and the empty tables
+    expect_slope_valid(chain, 0, 1'b1, "after IDENTIFY");
+    expect_slope_valid(chain, 1, 1'b0, "after IDENTIFY");
+    expect_slope_valid(1 - chain, 0, 1'b0, "after IDENTIFY");
+    expect_slope_valid(1 - chain, 1, 1'b0, "after IDENTIFY");
+    read_slope_table(chain, 0, "slope_identify.txt", slopes);
     foreach (slopes[n]) begin
       if (slopes[n] < SLOPE_MIN || slopes[n] > SLOPE_MAX) begin
         fail($sformatf("slope node %0d reads %0d, outside %0d to %0d", n, slopes[n], SLOPE_MIN,
                        SLOPE_MAX));
       end
     end
-    read_slope_table(1 - chain, "", other);
+    read_slope_table(1 - chain, 0, "", other);
     foreach (other[n]) begin
       if (other[n] != 0) begin
         fail($sformatf("invalid table of chain %0d reads %0d at node %0d", 1 - chain, other[n], n));
       end
     end
 
-    // the window is read-only
-    u_apb.write(slope_addr(chain, 5), 32'h0000_1234, 4'hF, 1'b1);
-    u_apb.write(slope_addr(1 - chain, 63), 32'h0000_1234, 4'h3, 1'b1);
+    // writes into the live bank and partial writes are refused
+    u_apb.write(slope_addr(chain, 0, 5), 32'h0000_1234, 4'hF, 1'b1);
+    u_apb.write(slope_addr(1 - chain, 0, 63), 32'h0000_1234, 4'h3, 1'b1);
     read_log();
     if (log_entries.size() != 2 || log_entries[0].code != ERR_REFUSED_WRITE ||
         log_entries[0].chain != chain || log_entries[0].phase != PHASE_IDLE ||
@@ -122,7 +97,7 @@
       fail($sformatf("%0d log entries after two slope window writes, expected two refusals",
                      log_entries.size()));
     end
-    reg_read(slope_addr(chain, 5), word);
+    reg_read(slope_addr(chain, 0, 5), word);
     if (int'(word) != slopes[5]) fail("slope node 5 changed after a refused write");
 
     // tracking threshold apart from the ILC one
@@ -155,9 +130,13 @@
     if (served == 0) fail("no slope read was served during TRACK");
     dump_capture(CAP_MEM_PLAY0, samples, "track1_play0.txt");
 
-    // TRACK leaves the table as it was
-    expect_slope_valid(chain, 1'b1, "after TRACK");
-    read_slope_table(chain, "slope_track.txt", after);
+    // the live set keeps the table, and the candidate bank carries a copy
+    expect_slope_valid(chain, 0, 1'b1, "after TRACK");
+    expect_slope_valid(chain, 1, 1'b1, "after TRACK");
+    chain_status(status);
+    live_bank = status[1:0] == SEL_BANK1 ? 1 : 0;
+    info("track_live_bank", $sformatf("%0d", live_bank));
+    read_slope_table(chain, live_bank, "slope_track.txt", after);
     foreach (after[n]) begin
       if (after[n] != slopes[n]) begin
         fail($sformatf("slope node %0d reads %0d after TRACK, %0d before", n, after[n], slopes[n]));

@@ -14,6 +14,9 @@ GUARD_OFFSET = 25
 LUT_NODES = 64
 ERR_NONE = 0
 ERR_NOT_BETTER = 12
+ERR_ABORTED = 13
+PHASE_FIT = 7
+PHASE_BASELINE = 10
 MARGIN_ONE = 4096
 MU_ONE = 65536
 
@@ -162,11 +165,17 @@ def live_x(run, trace, play0):
     return np.roll(signal, best), best, correlation[best] / max(scale, 1e-300)
 
 
-def score_track(run, trace, tracks):
+def score_track(run, trace, tracks, live=None, slope=None, other=None):
+    """Scores the TRACK jobs from live and its slope table, by default the identified set.
+
+    With other, a second slope table, the model's update with it must differ
+    from the one with slope, so that the check tells the two tables apart.
+    """
     figures = []
-    ref, result = identify_model(run)
-    live = read_lut(run, "lut_identify.txt")
-    slope = bin_fit.slope_table(live)
+    if live is None:
+        live = read_lut(run, "lut_identify.txt")
+    if slope is None:
+        slope = bin_fit.slope_table(live)
     threshold = run.value("amp_threshold", int)
     mu = int(round(run.value("mu", float) * MU_ONE))
     before_db, _, _ = common.closed_loop(trace, run.value("drifted_first", int), run.value("drifted_last", int))
@@ -190,6 +199,13 @@ def score_track(run, trace, tracks):
             for node in wrong[:4]:
                 print(f"track {n} node {node}: read {candidate[node]}, model {expected[node]}, live {live[node]}")
             lut_text = f"candidate {64 - len(wrong)} of 64 equal to the model ({moved} moved, {saturated} saturated)"
+            if other is not None:
+                alternative = bin_fit.track(bin_fit.node_sums(int_pairs(x), int_pairs(play0), threshold), live,
+                                            other, mu)
+                apart = lut_errors(expected, alternative[0]) if alternative is not None else list(range(LUT_NODES))
+                run.check(len(apart) > 0, f"TRACK {n}: the two slope tables give the same update, so the test "
+                          "cannot tell them apart")
+                lut_text += f", {len(apart)} nodes differ with the other slope table"
         else:
             lut_text = "no model candidate"
 
@@ -279,6 +295,96 @@ def score_slope(run, trace):
         figures.append(f"TRACK code {code}, candidate {64 - len(wrong)} of 64 equal to the model at threshold "
                        f"{threshold}, {len(apart)} nodes differ at the ILC threshold {ilc_threshold}")
     return "; ".join(figures)
+
+
+FIT_PHASES = {"IDENTIFY": ([PHASE_BASELINE], [PHASE_BASELINE, PHASE_FIT]), "TRACK": ([PHASE_FIT],)}
+
+
+def check_fit_phases(run, key, job):
+    """JOB_STATUS phases read while the bin fitter ran, against the sequencer description."""
+    text = run.value(key) if key in run.info else ""
+    seen = [int(v) for v in text.split(",") if v]
+    run.check(seen in [list(p) for p in FIT_PHASES[job]],
+              f"{key}: phases {seen} while the bin fitter ran, the description allows {FIT_PHASES[job]}")
+    return f"{job} {seen}"
+
+
+def check_identified(run):
+    """The first IDENTIFY and its LUT against the model's bin fit; returns the LUT."""
+    run.check(run.value("result", int) == ERR_NONE, f"IDENTIFY ended with code {run.value('result')}")
+    lut = read_lut(run, "lut_identify.txt")
+    _, result = identify_model(run)
+    if run.check(result is not None, "the model fit has no filled node"):
+        wrong = lut_errors(lut, result[0])
+        run.check(not wrong, f"{len(wrong)} of 64 LUT entries differ from the model's bin fit, nodes {wrong[:8]}")
+    return lut
+
+
+def slope_errors(seen, expected):
+    return [n for n in range(LUT_NODES) if seen[n] != expected[n]]
+
+
+def score_rollback(run, trace):
+    figures = []
+    live = check_identified(run)
+    slope = bin_fit.slope_table(live)
+    code = run.value("identify2_result", int)
+    run.check(code == ERR_NOT_BETTER, f"second IDENTIFY ended with code {code}")
+    rejected_lut = read_lut(run, "identify2_lut.txt")
+    rejected = bin_fit.slope_table(rejected_lut)
+    wrong = slope_errors(read_slope(run, "slope_live.txt"), slope)
+    run.check(not wrong, f"{len(wrong)} live slopes after the rollback differ from the model, nodes {wrong[:8]}")
+    wrong = slope_errors(read_slope(run, "slope_rejected.txt"), rejected)
+    run.check(not wrong, f"{len(wrong)} slopes of the rejected bank differ from the model of its LUT, "
+              f"nodes {wrong[:8]}")
+    apart = slope_errors(rejected, slope)
+    run.check(len(apart) > 0, "the rejected fit has the live slope table")
+    figures.append(f"second IDENTIFY code {code}, {len(apart)} of 64 slopes apart, live table kept")
+    figures.append(check_fit_phases(run, "identify2_fit_phases", "IDENTIFY"))
+    figures.append(score_track(run, trace, 1, live, slope, rejected))
+    return "; ".join(figures)
+
+
+def score_load(run, trace):
+    figures = []
+    identified = check_identified(run)
+    live = read_lut(run, "lut_loaded.txt")
+    run.check(live == identified, "the loaded LUT is not the identified one")
+    slope = read_slope(run, "slope_loaded.txt")
+    wrong = slope_errors(read_slope(run, "slope_verified.txt"), slope)
+    run.check(not wrong, f"{len(wrong)} slopes read back after VERIFY differ from the written ones")
+    code = run.value("verify_result", int)
+    run.check(code == ERR_NONE, f"VERIFY ended with code {code}")
+    figures.append(f"VERIFY code {code}, 64 loaded slopes read back")
+    figures.append(score_track(run, trace, 1, live, slope, bin_fit.slope_table(live)))
+    return "; ".join(figures)
+
+
+def score_abort(run, trace):
+    figures = []
+    live = check_identified(run)
+    slope = bin_fit.slope_table(live)
+    code = run.value("abort_result", int)
+    run.check(code == ERR_ABORTED, f"aborted IDENTIFY ended with code {code}")
+    wrong = slope_errors(read_slope(run, "slope_kept.txt"), slope)
+    run.check(not wrong, f"{len(wrong)} live slopes after ABORT differ from the model, nodes {wrong[:8]}")
+    rows = segment_rows(run, trace, "abort_traffic")
+    exact, _ = actuator_outputs(live, trace["tx"][rows])
+    mismatches = int(np.count_nonzero(np.any(trace["dac"][rows + ACT_LATENCY] != exact, axis=1)))
+    run.check(mismatches == 0, f"{mismatches} of {len(rows)} traffic pairs after ABORT differ from the live set")
+    figures.append(f"ABORT after {run.value('abort_writes')} slope writes, code {code}, live table kept, "
+                   f"{len(rows)} traffic pairs exact")
+    figures.append(score_track(run, trace, 1, live, slope))
+    return "; ".join(figures)
+
+
+def score_phases(run, trace):
+    check_identified(run)
+    figures = [check_fit_phases(run, "identify_fit_phases", "IDENTIFY"),
+               check_fit_phases(run, "track1_fit_phases", "TRACK")]
+    code = run.value("track1_result", int)
+    run.check(code in (ERR_NONE, ERR_NOT_BETTER), f"TRACK ended with code {code}")
+    return "phases while the bin fitter ran: " + ", ".join(figures)
 
 
 def classify(trace, rows, choices):
@@ -405,6 +511,10 @@ def main():
         "small_track": lambda run: score_track(run, common.read_trace(run), 3),
         "small_swaps": lambda run: score_swaps(run, common.read_trace(run)),
         "small_slope": lambda run: score_slope(run, common.read_trace(run)),
+        "small_rollback": lambda run: score_rollback(run, common.read_trace(run)),
+        "small_load": lambda run: score_load(run, common.read_trace(run)),
+        "small_abort": lambda run: score_abort(run, common.read_trace(run)),
+        "small_phases": lambda run: score_phases(run, common.read_trace(run)),
     })
 
 

@@ -27,8 +27,20 @@
 // Small-cell only
 `ifdef OZK_TB_SMALL
 
+`include "ozk_tb_test_small_abort.svh"
+`OZK_TB_TEST("small_abort", test_small_abort())
+
 `include "ozk_tb_test_small_identify.svh"
 `OZK_TB_TEST("small_identify", test_small_identify())
+
+`include "ozk_tb_test_small_load.svh"
+`OZK_TB_TEST("small_load", test_small_load())
+
+`include "ozk_tb_test_small_phases.svh"
+`OZK_TB_TEST("small_phases", test_small_phases())
+
+`include "ozk_tb_test_small_rollback.svh"
+`OZK_TB_TEST("small_rollback", test_small_rollback())
 
 `include "ozk_tb_test_small_slope.svh"
 `OZK_TB_TEST("small_slope", test_small_slope())
