@@ -369,6 +369,12 @@ the claim is refused. Because a job ends only after its last flip has
 drained, a shadow write issued after the job's interrupt is accepted unless
 software itself has armed an enable or disable since.
 
+In the Small-cell build the slope window writes the slope table of the
+shadow bank under the same rules. A slope write does not by itself make the
+bank an APB load, so IDENTIFY or TRACK can still claim a bank that has seen
+only slope writes and replace its table. Software should therefore write at
+least one LUT node before or among the slope writes of a load.
+
 Reset
 -----
 
