@@ -198,10 +198,10 @@ that table into the shadow bank. The table is part of the set, so it is
 committed and rolled back with the LUT. A set is trackable in this build
 when its bank holds a complete slope table, and the TRACK check at the start
 and the timer's choice of a chain to track use that flag in place of the
-theta-valid flag. A TRACK whose live bank has
-no complete table therefore ends with ``ERR_NO_COMMITTED`` in PHASE_IDLE. An
-unwind stops the bin fitter at once instead of letting it finish. Trial,
-verification and decision are those of the Macro build.
+theta-valid flag. A TRACK whose live bank has no complete table therefore
+ends with ``ERR_NO_COMMITTED`` in PHASE_IDLE. An unwind stops the bin fitter
+at once instead of letting it finish. Trial, verification and decision are
+those of the Macro build.
 
 ``JOB_STATUS`` shows the step that the sequence waits on, as in the Macro
 build, where the baseline likewise hides the phases of the fit running
