@@ -38,7 +38,19 @@ test:
 LINT_VERILATOR_FLAGS := --lint-only -Wall
 LINT_SLANG_FLAGS := -q -Wextra -Werror
 
-lint: $(SHIPPED:%=lint-%)
+lint: $(SHIPPED:%=lint-%) lint-format
+
+VERIBLE_FORMAT ?= verible-verilog-format
+
+lint-format:
+	@command -v $(VERIBLE_FORMAT) > /dev/null || { echo "lint format: $(VERIBLE_FORMAT) not found"; exit 1; }
+	@status=0; \
+	for file in rtl/*.sv; do \
+	  $(VERIBLE_FORMAT) --verify $$file > /dev/null 2>&1 \
+	    || { echo "lint format: $$file is not Verible-formatted, run $(VERIBLE_FORMAT) --inplace $$file"; status=1; }; \
+	done; \
+	if [ $$status = 0 ]; then echo "lint format: every file in rtl/ is Verible-formatted"; fi; \
+	exit $$status
 
 $(SHIPPED:%=lint-%): lint-%:
 	@test -f rtl/ozk_dpd_$*.f || { echo "lint $*: file list rtl/ozk_dpd_$*.f is missing"; exit 1; }
