@@ -17,16 +17,24 @@ RTL_SMALL_F := rtl/ozk_dpd_small.f
 SHIPPED := macro small
 INFRA := $(BUILD)/infra
 
+# Every simulation build counts lines, branches and cover points, and every
+# run of make test leaves its counts in COVERAGE_DATA/<scope>/<test>, where
+# the scope is the shipped build it simulates (macro, small) or unit.
+COVERAGE_FLAGS := --coverage-line --coverage-user
+COVERAGE_DATA := $(BUILD)/coverage/data
+coverage_clear = rm -rf $(COVERAGE_DATA)/$(1)/$(2) && mkdir -p $(COVERAGE_DATA)/$(1)/$(2)
+coverage_file = +verilator+coverage+file+$(abspath $(COVERAGE_DATA)/$(1)/$(2)/$(3).dat)
+
 # simulation builds: optimized, assertions on, no -march=native
 VERILATOR_SIM_FLAGS := --binary --timing --assert -O3 --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
-  --threads 1 -j $(JOBS) -CFLAGS -O2
+  --threads 1 -j $(JOBS) -CFLAGS -O2 $(COVERAGE_FLAGS)
 
 TESTS :=
 TEST_FIRST :=
 include $(sort $(wildcard dv/mk/*.mk))
 
-.PHONY: all lint test elab synth synth-model synth-units synth-macro pnr flow-setup mutants model clean \
+.PHONY: all lint lint-format test elab synth synth-model synth-units synth-macro pnr flow-setup mutants model clean \
   $(SHIPPED:%=lint-%) $(SHIPPED:%=elab-%)
 
 all: lint test elab

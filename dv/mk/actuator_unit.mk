@@ -22,10 +22,12 @@ $(ACT_TB_BUILD)/bank/Vtb: $(ACT_TB_BANK_SOURCES) $(wildcard rtl/*.sv)
 .PHONY: $(addprefix test-actuator_,$(ACT_TB_MACRO_TESTS)) test-actuator_small test-actuator_bank
 
 $(addprefix test-actuator_,$(ACT_TB_MACRO_TESTS)): test-actuator_%: $(ACT_TB_BUILD)/branches12/Vtb
-	$(ACT_TB_RUN) --sim $< --test $* --workdir $(BUILD)/actuator_$*
+	$(ACT_TB_RUN) --sim $< --test $* --workdir $(BUILD)/actuator_$* --coverage $(COVERAGE_DATA)/unit/actuator_$*
 
 test-actuator_small: $(ACT_TB_BUILD)/branches1/Vtb
-	$(ACT_TB_RUN) --sim $< --test small --workdir $(BUILD)/actuator_small
+	$(ACT_TB_RUN) --sim $< --test small --workdir $(BUILD)/actuator_small \
+	  --coverage $(COVERAGE_DATA)/unit/actuator_small
 
 test-actuator_bank: $(ACT_TB_BUILD)/bank/Vtb
-	$(ACT_TB_RUN) --sim $< --test bank --workdir $(BUILD)/actuator_bank
+	$(ACT_TB_RUN) --sim $< --test bank --workdir $(BUILD)/actuator_bank \
+	  --coverage $(COVERAGE_DATA)/unit/actuator_bank

@@ -11,5 +11,7 @@ test-bin_fit_unit:
 	PYTHONPATH=dv/model $(PYTHON) dv/tb/bin_fit/bin_fit_cases.py --out $(BIN_FIT_UNIT_DIR)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Mdir $(BIN_FIT_UNIT_DIR)/obj -I$(BIN_FIT_UNIT_DIR) \
 	  --top-module tb_bin_fit $(BIN_FIT_RTL) dv/tb/bin_fit/tb_bin_fit.sv -o tb_bin_fit
-	@set -o pipefail; cd $(BIN_FIT_UNIT_DIR) && timeout 120 ./obj/tb_bin_fit +verilator+seed+7 | tee run.log
+	@$(call coverage_clear,unit,bin_fit_unit)
+	@set -o pipefail; cd $(BIN_FIT_UNIT_DIR) && timeout 120 ./obj/tb_bin_fit +verilator+seed+7 \
+	  $(call coverage_file,unit,bin_fit_unit,run) | tee run.log
 	@grep -q '^PASS bin_fit_unit' $(BIN_FIT_UNIT_DIR)/run.log

@@ -13,11 +13,14 @@ test-correlator_unit:
 	$(PYTHON) dv/tb/correlator/gen_cases.py --out $(CORRELATOR_UNIT_DIR)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Mdir $(CORRELATOR_UNIT_DIR)/obj -I$(CORRELATOR_UNIT_DIR) \
 	  --top-module tb_correlator $(CORRELATOR_RTL) dv/tb/correlator/tb_correlator.sv -o tb_correlator
-	@cd $(CORRELATOR_UNIT_DIR) && { timeout 300 ./obj/tb_correlator +verilator+seed+3 > run.log 2>&1; \
+	@$(call coverage_clear,unit,correlator_unit)
+	@cd $(CORRELATOR_UNIT_DIR) && { timeout 300 ./obj/tb_correlator +verilator+seed+3 \
+	  $(call coverage_file,unit,correlator_unit,correlator) > run.log 2>&1; \
 	  echo $$? > sim_status; }
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Mdir $(CORRELATOR_UNIT_DIR)/scale_obj \
 	  --top-module tb_corr_scale rtl/ozk_pkg.sv rtl/ozk_corr_scale.sv dv/tb/correlator/tb_corr_scale.sv \
 	  -o tb_corr_scale
-	@cd $(CORRELATOR_UNIT_DIR) && { timeout 300 ./scale_obj/tb_corr_scale > scale.log 2>&1; \
+	@cd $(CORRELATOR_UNIT_DIR) && { timeout 300 ./scale_obj/tb_corr_scale \
+	  $(call coverage_file,unit,correlator_unit,scale) > scale.log 2>&1; \
 	  echo $$? > scale_status; }
 	@$(PYTHON) dv/tb/correlator/check_results.py --dir $(CORRELATOR_UNIT_DIR)

@@ -50,7 +50,9 @@ $(FORMAL_SVA_BUILD)/Vtb: $(FORMAL_SVA_SOURCES) $(wildcard rtl/*.sv) $(wildcard d
 	  --top-module ozk_formal_sva_tb --Mdir $(@D) -o Vtb
 
 test-formal_sva: $(FORMAL_SVA_BUILD)/Vtb
-	@timeout 60 $< +verilator+seed+7 +verilator+error+limit+100 > $(FORMAL_SVA_BUILD)/run.log 2>&1; rc=$$?; \
+	@$(call coverage_clear,unit,formal_sva)
+	@timeout 60 $< +verilator+seed+7 +verilator+error+limit+100 $(call coverage_file,unit,formal_sva,run) \
+	  > $(FORMAL_SVA_BUILD)/run.log 2>&1; rc=$$?; \
 	fired=$$(grep -o "Assertion failed in [^:]*" $(FORMAL_SVA_BUILD)/run.log | sed 's/.*\.//' | sort -u | tr '\n' ' '); \
 	summary=$$(sed -n 's/^formal_sva run: //p' $(FORMAL_SVA_BUILD)/run.log); \
 	if [ $$rc = 0 ] && [ -n "$$summary" ] && [ -z "$$fired" ] && ! grep -q "%Error\|^FAIL" $(FORMAL_SVA_BUILD)/run.log; then \

@@ -11,5 +11,7 @@ test-fp_unit:
 	$(PYTHON) dv/tb/fp/gen_fp_vectors.py --out $(FP_UNIT_DIR)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Mdir $(FP_UNIT_DIR)/obj -I$(FP_UNIT_DIR) \
 	  --top-module tb_fp $(FP_RTL) dv/tb/fp/tb_fp.sv -o tb_fp
-	@set -o pipefail; cd $(FP_UNIT_DIR) && timeout 600 ./obj/tb_fp +verilator+seed+7 | tee run.log
+	@$(call coverage_clear,unit,fp_unit)
+	@set -o pipefail; cd $(FP_UNIT_DIR) && timeout 600 ./obj/tb_fp +verilator+seed+7 \
+	  $(call coverage_file,unit,fp_unit,run) | tee run.log
 	@grep -q '^PASS fp_unit' $(FP_UNIT_DIR)/run.log

@@ -15,6 +15,7 @@ $(ILC_TB_BUILD)/Vtb: $(ILC_TB_SOURCES) $(wildcard rtl/*.sv)
 
 test-ilc_unit: $(ILC_TB_BUILD)/Vtb
 	$(PYTHON) dv/tb/ilc/ilc_cases.py --out $(ILC_TB_BUILD)/cases --seed $(ILC_TB_SEED)
+	@$(call coverage_clear,unit,ilc_unit)
 	set -o pipefail; timeout 600 $(ILC_TB_BUILD)/Vtb +cases=$(ILC_TB_BUILD)/cases \
-	  | tee $(ILC_TB_BUILD)/sim.log
+	  $(call coverage_file,unit,ilc_unit,run) | tee $(ILC_TB_BUILD)/sim.log
 	grep -q '^PASS ilc_unit' $(ILC_TB_BUILD)/sim.log

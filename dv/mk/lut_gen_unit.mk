@@ -12,7 +12,10 @@ test-lut_gen_unit:
 	  --top-module tb_lut_gen $(LUT_GEN_RTL) dv/tb/lut_gen/tb_lut_gen.sv -o tb_lut_gen
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Mdir $(LUT_GEN_UNIT_DIR)/small/obj -I$(LUT_GEN_UNIT_DIR)/small \
 	  --top-module tb_lut_gen $(LUT_GEN_RTL) dv/tb/lut_gen/tb_lut_gen.sv -o tb_lut_gen
-	@set -o pipefail; cd $(LUT_GEN_UNIT_DIR)/macro && timeout 300 ./obj/tb_lut_gen +verilator+seed+5 | tee run.log
-	@set -o pipefail; cd $(LUT_GEN_UNIT_DIR)/small && timeout 300 ./obj/tb_lut_gen +verilator+seed+5 | tee run.log
+	@$(call coverage_clear,unit,lut_gen_unit)
+	@set -o pipefail; cd $(LUT_GEN_UNIT_DIR)/macro && timeout 300 ./obj/tb_lut_gen +verilator+seed+5 \
+	  $(call coverage_file,unit,lut_gen_unit,macro) | tee run.log
+	@set -o pipefail; cd $(LUT_GEN_UNIT_DIR)/small && timeout 300 ./obj/tb_lut_gen +verilator+seed+5 \
+	  $(call coverage_file,unit,lut_gen_unit,small) | tee run.log
 	@grep -q '^PASS lut_gen_unit' $(LUT_GEN_UNIT_DIR)/macro/run.log
 	@grep -q '^PASS lut_gen_unit' $(LUT_GEN_UNIT_DIR)/small/run.log

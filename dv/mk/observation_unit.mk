@@ -21,7 +21,7 @@ $(OBS_UNIT_BUILD)/obj/Vtb: $(OBS_UNIT_RTL) $(OBS_UNIT_TB)
 .PHONY: test-observation_unit
 test-observation_unit: $(OBS_UNIT_BUILD)/obj/Vtb
 	$(PYTHON) dv/tb/observation/run_observation.py --sim $< --workdir $(OBS_UNIT_BUILD)/run \
-	  --skip search_budget
+	  --skip search_budget --coverage $(COVERAGE_DATA)/unit/observation_unit
 
 # the clock budget of search, refinement and gain on its own, a listed known failure
 TESTS += observation_budget
@@ -29,7 +29,7 @@ TESTS += observation_budget
 .PHONY: test-observation_budget
 test-observation_budget: $(OBS_UNIT_BUILD)/obj/Vtb
 	$(PYTHON) dv/tb/observation/run_observation.py --sim $< --workdir $(OBS_UNIT_BUILD)/budget \
-	  --only search_budget --name observation_budget
+	  --only search_budget --name observation_budget --coverage $(COVERAGE_DATA)/unit/observation_budget
 
 # one-port RAM wrapper on its macro tiling, with behavioral stand-ins for the macros
 TESTS += observation_ram
@@ -45,5 +45,6 @@ $(OBS_RAM_BUILD)/obj/Vtb: $(OBS_RAM_SOURCES)
 
 .PHONY: test-observation_ram
 test-observation_ram: $(OBS_RAM_BUILD)/obj/Vtb
-	$< | tee $(OBS_RAM_BUILD)/sim.log
+	@$(call coverage_clear,unit,observation_ram)
+	$< $(call coverage_file,unit,observation_ram,run) | tee $(OBS_RAM_BUILD)/sim.log
 	grep -q "^PASS ram_sp" $(OBS_RAM_BUILD)/sim.log

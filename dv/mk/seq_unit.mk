@@ -26,30 +26,34 @@ $(SEQ_SMALL_DIR)/obj/Vozk_tb_seq: $(RTL_SMALL_F) $(wildcard rtl/*.sv) dv/tb/seq/
 	  --top-module ozk_tb_seq -Mdir $(SEQ_SMALL_DIR)/obj -o Vozk_tb_seq > $(SEQ_SMALL_DIR)/build.log 2>&1 \
 	  || { tail -40 $(SEQ_SMALL_DIR)/build.log; exit 1; }
 
-# $(1) folder; passes only on the testbench's own PASS line
+# $(1) folder, $(2) build, $(3) test; passes only on the testbench's own PASS line
 define seq_run
+	@$(call coverage_clear,$(2),$(3))
 	@cd $(1) && set -o pipefail && \
-	  timeout 300 ./obj/Vozk_tb_seq +verilator+seed+$(SEQ_UNIT_SEED) 2>&1 | tee sim.log
+	  timeout 300 ./obj/Vozk_tb_seq +verilator+seed+$(SEQ_UNIT_SEED) $(call coverage_file,$(2),$(3),run) 2>&1 \
+	  | tee sim.log
 	@grep -q '^PASS seq_smoke:' $(1)/sim.log
 endef
 
 .PHONY: test-seq_unit test-seq_small test-seq_noise test-seq_peak
 test-seq_unit: $(SEQ_UNIT_DIR)/obj/Vozk_tb_seq
-	$(call seq_run,$(SEQ_UNIT_DIR))
+	$(call seq_run,$(SEQ_UNIT_DIR),macro,seq_unit)
 
 test-seq_small: $(SEQ_SMALL_DIR)/obj/Vozk_tb_seq
-	$(call seq_run,$(SEQ_SMALL_DIR))
+	$(call seq_run,$(SEQ_SMALL_DIR),small,seq_small)
 
 test-seq_noise: $(SEQ_UNIT_DIR)/obj/Vozk_tb_seq
 	@rm -rf $(SEQ_NOISE_DIR) && mkdir -p $(SEQ_NOISE_DIR)
+	@$(call coverage_clear,macro,seq_noise)
 	@cd $(SEQ_NOISE_DIR) && set -o pipefail && \
 	  timeout 300 $(abspath $(SEQ_UNIT_DIR))/obj/Vozk_tb_seq +verilator+seed+$(SEQ_UNIT_SEED) \
-	  $(SEQ_NOISE_FLAGS) 2>&1 | tee sim.log
+	  $(SEQ_NOISE_FLAGS) $(call coverage_file,macro,seq_noise,run) 2>&1 | tee sim.log
 	@grep -q '^PASS seq_noise:' $(SEQ_NOISE_DIR)/sim.log
 
 test-seq_peak: $(SEQ_UNIT_DIR)/obj/Vozk_tb_seq
 	@rm -rf $(SEQ_PEAK_DIR) && mkdir -p $(SEQ_PEAK_DIR)
+	@$(call coverage_clear,macro,seq_peak)
 	@cd $(SEQ_PEAK_DIR) && set -o pipefail && \
 	  timeout 300 $(abspath $(SEQ_UNIT_DIR))/obj/Vozk_tb_seq +verilator+seed+$(SEQ_UNIT_SEED) \
-	  +PEAK_CHECK 2>&1 | tee sim.log
+	  +PEAK_CHECK $(call coverage_file,macro,seq_peak,run) 2>&1 | tee sim.log
 	@grep -q '^PASS seq_peak:' $(SEQ_PEAK_DIR)/sim.log

@@ -12,7 +12,9 @@ test-solver_unit:
 	$(PYTHON) dv/tb/solver/gen_solver_cases.py --out $(SOLVER_UNIT_DIR)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Mdir $(SOLVER_UNIT_DIR)/obj -I$(SOLVER_UNIT_DIR) \
 	  --top-module tb_solver $(SOLVER_RTL) dv/tb/solver/tb_solver.sv -o tb_solver
-	@set -o pipefail; cd $(SOLVER_UNIT_DIR) && timeout 900 ./obj/tb_solver +verilator+seed+3 | tee run.log
+	@$(call coverage_clear,unit,solver_unit)
+	@set -o pipefail; cd $(SOLVER_UNIT_DIR) && timeout 900 ./obj/tb_solver +verilator+seed+3 \
+	  $(call coverage_file,unit,solver_unit,run) | tee run.log
 	@$(PYTHON) dv/tb/solver/check_solver.py --dir $(SOLVER_UNIT_DIR)
 
 # Condition estimate and norms of the solves in top-level runs, recorded by a

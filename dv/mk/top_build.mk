@@ -49,10 +49,15 @@ $(TOP_TB_DIR)/nr_2x100.hex: dv/model/ozk_model/waveform.py
 	@mkdir -p $(TOP_TB_DIR)
 	$(PYTHON) $< --out $@ --samples 12000 --carriers 100:30:-50,100:30:50 --rms-dbfs -12 --crest-db 8 --seed 12
 
+# $(1) binary
+top_tb_scope = $(if $(filter $(TOP_TB_SMALL),$(1)),small,macro)
+
 # $(1) target name, $(2) binary, $(3) plusargs including +TEST; passes only on
 # the testbench's own PASS line
 define top_tb_run
 	@rm -rf $(BUILD)/$(1) && mkdir -p $(BUILD)/$(1)
-	cd $(BUILD)/$(1) && set -o pipefail && $(abspath $(2)) $(3) 2>&1 | tee sim.log
+	@$(call coverage_clear,$(call top_tb_scope,$(2)),$(1))
+	cd $(BUILD)/$(1) && set -o pipefail && $(abspath $(2)) $(3) \
+	  $(call coverage_file,$(call top_tb_scope,$(2)),$(1),run) 2>&1 | tee sim.log
 	@grep -q '^PASS top_' $(BUILD)/$(1)/sim.log
 endef

@@ -5,25 +5,28 @@ ALIGN_SCORED := auto_step align_loop40 align_loop20 peak_full peak_backoff
 TESTS += $(ALIGN_PLAIN:%=identify_%) $(ALIGN_SCORED:%=identify_%)
 ALIGN_INPUTS := $(IDENTIFY_INPUTS) $(IDENTIFY_CASES)/align_truth.txt $(IDENTIFY_CASES)/step_bound.txt
 
-# $(1) test, $(2) folder, $(3) cycle limit; a failed run is still scored for its figures
+# $(1) test, $(2) folder, $(3) cycle limit, $(4) coverage file; a failed run
+# is still scored for its figures
 define align_sim
 	@rm -rf $(2) && mkdir -p $(2)
 	-cd $(2) && $(abspath $(TOP_TB_MACRO)) +TEST=$(1) +NAME=identify_$(1) +CASES=$(abspath $(IDENTIFY_CASES)) \
-	  +MAX_CYCLES=$(3) $(IDENTIFY_RUN_FLAGS) > sim.log 2>&1; grep -E '^(PASS|FAIL|DONE|error)' sim.log
+	  +MAX_CYCLES=$(3) $(IDENTIFY_RUN_FLAGS) $(4) > sim.log 2>&1; grep -E '^(PASS|FAIL|DONE|error)' sim.log
 endef
 
 # $(1) test, $(2) cycle limit
 define align_plain_rule
 .PHONY: test-identify_$(1)
 test-identify_$(1): $(TOP_TB_MACRO) $(ALIGN_INPUTS)
-	$(call align_sim,$(1),$(IDENTIFY_DIR)/$(1),$(2))
+	@$(call coverage_clear,macro,identify_$(1))
+	$(call align_sim,$(1),$(IDENTIFY_DIR)/$(1),$(2),$(call coverage_file,macro,identify_$(1),run))
 	@grep -q '^PASS identify_$(1):' $(IDENTIFY_DIR)/$(1)/sim.log
 endef
 
 define align_scored_rule
 .PHONY: test-identify_$(1)
 test-identify_$(1): $(TOP_TB_MACRO) $(ALIGN_INPUTS)
-	$(call align_sim,$(1),$(IDENTIFY_DIR)/$(1),$(2))
+	@$(call coverage_clear,macro,identify_$(1))
+	$(call align_sim,$(1),$(IDENTIFY_DIR)/$(1),$(2),$(call coverage_file,macro,identify_$(1),run))
 	$(PYTHON) dv/tb/identify/score_align.py $(1) $(IDENTIFY_DIR)/$(1)
 endef
 
@@ -38,8 +41,11 @@ $(eval $(call align_scored_rule,peak_backoff,1000000))
 # the 20 dB run is judged against a 40 dB run of its own
 .PHONY: test-identify_align_loop20
 test-identify_align_loop20: $(TOP_TB_MACRO) $(ALIGN_INPUTS)
-	$(call align_sim,align_loop40,$(IDENTIFY_DIR)/align_loop20_reference,1000000)
-	$(call align_sim,align_loop20,$(IDENTIFY_DIR)/align_loop20,2000000)
+	@$(call coverage_clear,macro,identify_align_loop20)
+	$(call align_sim,align_loop40,$(IDENTIFY_DIR)/align_loop20_reference,1000000,\
+	  $(call coverage_file,macro,identify_align_loop20,reference))
+	$(call align_sim,align_loop20,$(IDENTIFY_DIR)/align_loop20,2000000,\
+	  $(call coverage_file,macro,identify_align_loop20,run))
 	$(PYTHON) dv/tb/identify/score_align.py align_loop20 $(IDENTIFY_DIR)/align_loop20 \
 	  $(IDENTIFY_DIR)/align_loop20_reference
 

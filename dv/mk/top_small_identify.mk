@@ -9,8 +9,10 @@ TESTS += $(1)
 .PHONY: test-$(1)
 test-$(1): $(TOP_TB_SMALL) $(IDENTIFY_INPUTS)
 	@rm -rf $(SMALL_IDENTIFY_DIR)/$(1) && mkdir -p $(SMALL_IDENTIFY_DIR)/$(1)
+	@$(call coverage_clear,small,$(1))
 	cd $(SMALL_IDENTIFY_DIR)/$(1) && set -o pipefail && $(abspath $(TOP_TB_SMALL)) +TEST=$(1) +NAME=$(1) \
-	  +CASES=$(abspath $(IDENTIFY_CASES)) +MAX_CYCLES=$(2) $(or $(3),$(IDENTIFY_RUN_FLAGS)) 2>&1 | tee sim.log
+	  +CASES=$(abspath $(IDENTIFY_CASES)) +MAX_CYCLES=$(2) $(or $(3),$(IDENTIFY_RUN_FLAGS)) \
+	  $(call coverage_file,small,$(1),run) 2>&1 | tee sim.log
 	$(PYTHON) dv/tb/identify/score_small.py $(1) $(SMALL_IDENTIFY_DIR)/$(1)
 endef
 

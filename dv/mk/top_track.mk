@@ -11,8 +11,10 @@ TESTS += $(1)
 .PHONY: test-$(1)
 test-$(1): $(TOP_TB_MACRO) $(IDENTIFY_INPUTS)
 	@rm -rf $(TRACK_DIR)/$(1) && mkdir -p $(TRACK_DIR)/$(1)
+	@$(call coverage_clear,macro,$(1))
 	cd $(TRACK_DIR)/$(1) && set -o pipefail && $(abspath $(TOP_TB_MACRO)) +TEST=$(1) +NAME=$(1) \
-	  +CASES=$(abspath $(IDENTIFY_CASES)) +MAX_CYCLES=$(2) $(IDENTIFY_RUN_FLAGS) 2>&1 | tee sim.log
+	  +CASES=$(abspath $(IDENTIFY_CASES)) +MAX_CYCLES=$(2) $(IDENTIFY_RUN_FLAGS) \
+	  $(call coverage_file,macro,$(1),run) 2>&1 | tee sim.log
 	$(if $(filter $(1),$(TRACK_SCORED)),$(PYTHON) dv/tb/identify/score_track.py $(1) $(TRACK_DIR)/$(1),@grep -q '^PASS $(1):' $(TRACK_DIR)/$(1)/sim.log)
 endef
 

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import os
+import shutil
 import subprocess
 import sys
 import time
@@ -61,7 +62,11 @@ TESTS = {
 }
 
 
-def bank_run(sim, workdir, run_name, arguments):
+def coverage_args(coverage, run_name):
+    return [f"+verilator+coverage+file+{os.path.join(coverage, run_name)}.dat"] if coverage else []
+
+
+def bank_run(sim, workdir, run_name, arguments, coverage):
     started = time.time()
     result = Result(run_name)
     try:
@@ -72,7 +77,7 @@ def bank_run(sim, workdir, run_name, arguments):
         log_path = os.path.join(workdir, f"{run_name}.log")
         with open(log_path, "w") as log:
             code = subprocess.call([sim, f"+stim={stim_path}", f"+out={out_path}",
-                                    f"+max_cycles={plan.clocks + 100}"],
+                                    f"+max_cycles={plan.clocks + 100}"] + coverage_args(coverage, run_name),
                                    stdout=log, stderr=subprocess.STDOUT, timeout=SIM_TIMEOUT)
         if code != 0:
             result.fail(f"simulation exited with {code}, log {log_path}")
@@ -88,9 +93,9 @@ def bank_run(sim, workdir, run_name, arguments):
     return result
 
 
-def one_run(sim, workdir, run_name, scenario, arguments, options):
+def one_run(sim, workdir, run_name, scenario, arguments, options, coverage):
     if scenario == "bank":
-        return bank_run(sim, workdir, run_name, arguments)
+        return bank_run(sim, workdir, run_name, arguments, coverage)
     started = time.time()
     result = Result(run_name)
     try:
@@ -103,7 +108,7 @@ def one_run(sim, workdir, run_name, scenario, arguments, options):
         log_path = os.path.join(workdir, f"{run_name}.log")
         with open(log_path, "w") as log:
             command = [sim, f"+stim={stim_path}", f"+out={out_path}",
-                       f"+max_cycles={stim.clocks + 100}"]
+                       f"+max_cycles={stim.clocks + 100}"] + coverage_args(coverage, run_name)
             if random_init:
                 command += ["+verilator+rand+reset+2", f"+verilator+seed+{arguments['seed']}"]
             code = subprocess.call(command,
@@ -156,7 +161,13 @@ def main():
     parser.add_argument("--test", required=True, choices=sorted(TESTS))
     parser.add_argument("--workdir", required=True)
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--coverage", help="folder for the coverage data of every run, emptied first")
     args = parser.parse_args()
+
+    coverage = os.path.abspath(args.coverage) if args.coverage else None
+    if coverage:
+        shutil.rmtree(coverage, ignore_errors=True)
+        os.makedirs(coverage)
 
     os.makedirs(args.workdir, exist_ok=True)
     for name in os.listdir(args.workdir):
@@ -168,7 +179,7 @@ def main():
         return 1
 
     with ProcessPoolExecutor(max_workers=max(1, min(args.jobs, len(runs)))) as pool:
-        futures = [pool.submit(one_run, args.sim, args.workdir, name, scenario, arguments, options)
+        futures = [pool.submit(one_run, args.sim, args.workdir, name, scenario, arguments, options, coverage)
                    for name, scenario, arguments in runs]
         results = [future.result() for future in futures]
 

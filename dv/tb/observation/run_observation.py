@@ -2,6 +2,7 @@
 """Observation unit test against a Python model of the capture rules and the alignment."""
 import argparse
 import pathlib
+import shutil
 import subprocess
 import sys
 
@@ -146,8 +147,15 @@ def write_preload(path, entries):
 
 # simulation and logs
 
+# folder of the coverage data, one file per run when set
+COVERAGE = {"folder": None, "runs": 0}
+
+
 def run_sim(sim, workdir, test, args):
     plusargs = [f"+dir={workdir}", f"+test={test}"] + [f"+{k}={v}" for k, v in args.items()]
+    if COVERAGE["folder"]:
+        COVERAGE["runs"] += 1
+        plusargs.append(f"+verilator+coverage+file+{COVERAGE['folder']}/{workdir.name}_{COVERAGE['runs']}.dat")
     result = subprocess.run([sim] + plusargs, cwd=workdir, capture_output=True, text=True, timeout=1200)
     (workdir / "sim.log").write_text(result.stdout + result.stderr)
     check(result.returncode == 0, f"simulation exited with {result.returncode}, see {workdir}/sim.log")
@@ -1452,7 +1460,12 @@ def main():
     parser.add_argument("--skip", nargs="*", default=[])
     parser.add_argument("--name")
     parser.add_argument("--suite", choices=("unit", "align"), default="unit")
+    parser.add_argument("--coverage", help="folder for the coverage data of every run, emptied first")
     args = parser.parse_args()
+    if args.coverage:
+        COVERAGE["folder"] = pathlib.Path(args.coverage).resolve()
+        shutil.rmtree(COVERAGE["folder"], ignore_errors=True)
+        COVERAGE["folder"].mkdir(parents=True)
     run_name = args.name or f"observation_{args.suite}"
     sim = str(pathlib.Path(args.sim).resolve())
     root = pathlib.Path(args.workdir).resolve()
