@@ -291,6 +291,8 @@ module ozk_tb_top
 
   `undef OZK_TB_TEST
 
+  `include "ozk_tb_coverage.svh"
+
   initial begin
     errors = 0;
     info_fd = 0;
