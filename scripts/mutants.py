@@ -508,11 +508,13 @@ def clean_environment():
             if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
 
 
+# Mutant runs are built without coverage, which only slows their builds.
 def run_test(make, folder, test, jobs, timeout, log):
     start = time.time()
     with open(log, "w") as handle:
         goals = test.split(",")
-        process = subprocess.Popen(make.split() + ["--no-print-directory", "-C", folder, *goals, f"JOBS={jobs}"],
+        process = subprocess.Popen(make.split() + ["--no-print-directory", "-C", folder, *goals, f"JOBS={jobs}",
+                                                   "COVERAGE_FLAGS="],
                                    stdout=handle, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
                                    start_new_session=True, env=clean_environment())
         try:
