@@ -194,12 +194,14 @@ def main():
             if files and min(os.path.getmtime(name) for name in files) >= newest_rtl:
                 found[test] = scope
     missing = [test for test in args.tests.split() if test not in found]
-    for test in missing:
-        if test in known:
-            print(f"coverage: no data from {test}, a listed known failure")
-        else:
-            print(f"coverage: no data from {test}; run make test-{test} (or make test) first")
-            status = 1
+    listed = [test for test in missing if test in known]
+    unlisted = [test for test in missing if test not in known]
+    if listed:
+        print(f"coverage: no data from the listed known failures {' '.join(listed)}")
+    if unlisted:
+        print(f"coverage: FAIL, no data newer than rtl/ from {len(unlisted)} tests, run make test first: "
+              f"{' '.join(unlisted)}")
+        status = 1
 
     try:
         exclusions = read_exclusions(args.exclusions, args.builds, root)
