@@ -49,7 +49,8 @@ Checks that fail or do not run
      - The induction step of ``formal-peak_limiter`` did not finish within
        1,200 s with bitwuzla, yices or abc pdr. Its base case passes at depth
        4. The same property holds in ``make test-formal_sva`` over 2,000,000
-       random clocks. ``make formal`` is therefore not part of CI yet.
+       random clocks. ``.ci/run`` runs ``make formal``, so CI fails while
+       this proof does not close.
    * - Peak-limit property through yosys
      - Yosys ``read_slang`` drops the RTL's own concurrent assertions that use
        ``|->``, so the proofs check only the properties in the formal wrappers.
@@ -63,7 +64,26 @@ Checks that fail or do not run
        (``make test`` 950 s with 88 tests on 4 jobs, ``make mutants``
        1,230 s with all 30 rows), against the half-hour aim. The rows of the
        register block each rebuild the top-level harness and take about
-       450 s.
+       450 s. With coverage built into every simulation, ``make test`` is
+       expected to take 1,250 to 1,500 s, which puts CI near 45 minutes.
+   * - ``make coverage``
+     - ``make coverage`` has not been run on a full ``make test``. On the
+       tests run while it was added, listed in the verification document,
+       the Macro build reaches 96.0 % of its lines and 95.0 % of its
+       branches, and the Small-cell build 89.7 % and 88.9 %, below the 90 %
+       target. The target fails on the cover points of both builds. The 12
+       Macro points not hit are L = 32 and 64, N = 4,096,
+       ``ERR_CONDITION``, ``ERR_PIVOT``, ``ERR_LOW_DRIVE``,
+       ``ERR_OUT_OF_WINDOW``, a TRACK ending without error, a VERIFY aborted
+       and a VERIFY rolled back, and the blanking and slip rejections. Of
+       the 81 Small-cell points, 41 were not hit, because the Small-cell
+       tests run here have no ABORT sweep, no error sweep and no estimated
+       alignment. No test found in the suite starts an IDENTIFY at
+       N = 4,096 in either build, or writes a branch delay or lag of 15 in
+       the Small-cell build, so these points are expected to fail a full run
+       as well. The Small-cell tests ``small_abort``, ``small_load``,
+       ``small_phases`` and ``small_rollback`` were added after these runs
+       and have not been run with coverage.
    * - Sequencer testbench cycle limit
      - The watchdog of ``test-seq_unit`` was raised from 400,000 to 2,000,000
        clocks when the ABORT sweep over every phase of IDENTIFY and TRACK was
@@ -221,3 +241,26 @@ Weaknesses
        the model of the wide lane in all 64 lanes. The narrow lane shape is
        not synthesized alone, and the one-run synthesis of the tile
        (``corr_tile``) has not been repeated on the present RTL.
+   * - Coverage of failed runs
+     - A run that ends in ``$fatal`` writes no coverage data, so a test that
+       fails also fails ``make coverage``, and its partial coverage is lost.
+   * - Testbench compiled with coverage
+     - The harness code in ``dv/`` is instrumented like the RTL and then
+       left out of the count. It adds to the build and run time of every
+       test. A Verilator configuration with ``coverage_off`` for the
+       testbench files was not tried.
+   * - Coverage merged over instances
+     - A line of a module with several instances (four actuators, 64
+       correlator lanes) counts as reached when one instance reached it.
+   * - Cover points inside the block
+     - The learning, swap and limiter cover points read signals inside the
+       block by name (``halvings`` and ``ack`` of ``ozk_dpd``, the lane
+       signals of ``ozk_ilc_law``, the compare stage of
+       ``ozk_peak_limiter``). A rename there breaks the harness build. The
+       limiter point takes the source of a pair from 22 clocks before its
+       compare, so a pair limited within a few clocks of a source change can
+       be counted under the other source.
+   * - Case statements without a default
+     - Verilator gives no branch point to the missing default of a case
+       statement, so such a fall-through is not counted as a branch.
+

@@ -762,11 +762,13 @@ Continuous integration
 
 ``.ci/run`` installs the Debian packages that the build uses (make, g++,
 perl, coreutils, git) and the pinned Python packages scipy 1.16.3, py3gpp
-0.6.0 and importlib-resources 7.1.0. It checks that Verilator, slang, Yosys
-and the other tools are on the path, then runs ``make lint``, ``make test``,
-``make elab`` and ``make mutants`` in turn, printing the run time of each. It
-ends with the test runner's ``N passed, N failed`` line and exits non-zero if
-any target failed.
+0.6.0 and importlib-resources 7.1.0. It checks that Verilator,
+verilator_coverage, slang, Verible, Yosys, SymbiYosys with its solvers and
+the other tools are on the path. ``make lint``, ``make elab`` and ``make
+formal`` run in the background while ``make test`` runs, then ``make
+coverage`` reports the data of the test run and ``make mutants`` runs last.
+The run time of each target is printed. The run ends with the test runner's
+``N passed, N failed`` line and exits non-zero if any target failed.
 
 Results
 -------
@@ -809,6 +811,6 @@ this change. The mutant step is the larger part, because every
 row rebuilds and reruns its unit's tests, and the rows of the register block
 rebuild the top-level harness. ``make synth`` was run by hand on every unit
 and ``make synth-macro`` step by step (see Unit timing and Full build),
-``make pnr`` has not been run on a project design, and ``make formal`` is not
-yet part of CI because the peak-limiter proof does not close. Coverage is not
-measured yet.
+and ``make pnr`` has not been run on a project design. The run above predates
+``make coverage`` and ``make formal`` in CI, whose figures are in the
+verification document.

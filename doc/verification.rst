@@ -1543,3 +1543,194 @@ return to traffic. ``identify_modes`` cannot see the latency of playback
 pairs at the ports, because the playback index is read off the output
 itself. Their latency is covered by the loop delay that the identification
 tests find.
+
+Coverage
+--------
+
+Every Verilator build of the test suite is compiled with ``--coverage-line``
+and ``--coverage-user``, so every run of ``make test`` records the lines,
+branches and cover points it reached. Each run writes its own data file into
+``build/coverage/data/<scope>/<test>``, where the scope is ``macro`` or
+``small`` for a run of that build's top-level or sequencer harness and
+``unit`` for a unit testbench. A test empties its folder when it starts, and
+a run that ends in ``$fatal`` (a failed check or the watchdog) writes no
+data. ``make coverage`` runs no simulation. It merges the data of each scope
+with ``verilator_coverage --write`` and reports it with
+``scripts/coverage_report.py``, so ``make test`` must run before it. It fails
+in any of these cases:
+
+* a test of ``make test`` left no data newer than every file in ``rtl/`` (a
+  test listed in ``dv/tests/known_failures.txt`` is only reported),
+* a data file cannot be parsed, or a build has no data,
+* a build reaches less than 90 % of its lines or of its branches,
+* a cover point of a build was never hit,
+* an exclusion has no reason or matches no point of the data.
+
+The tests that simulate no RTL module (``model_selfcheck``, ``regs_header``,
+``top_regs_table`` and ``track_gain_model``) are not expected to leave data.
+The lines, branches and cover points that were missed are listed in
+``build/coverage/<build>_missed.txt``.
+
+Counting
+~~~~~~~~
+
+Verilator 5.052 gives each point a type (``t``, also the first part of the
+``page`` field, ``v_line/<module>`` or ``v_branch/<module>``), a construct
+(``o``) and the source lines it stands for (``S``). A small example gave the
+kinds below.
+
+================================  ==========  =================================
+Construct                         Type        Construct field
+================================  ==========  =================================
+statement block                   line        ``block``
+if, with or without else          branch      ``if``, ``else`` (a missing else
+                                              has a point of its own)
+if, else if, else in one block    line        ``elsif``, ``if``, ``else``, one
+                                              point per arm
+case item, default included       line        ``case``
+conditional operator              branch      ``cond_then``, ``cond_else``
+generate if, assertion            none
+================================  ==========  =================================
+
+A branch is a point whose construct is ``if``, ``else``, ``elsif``, ``case``,
+``cond_then`` or ``cond_else``, whatever its type. A case statement without
+a default item has no point for the missing default. A line is a source line
+named by a point, and it is reached when any point that names it was hit.
+Points are merged by file, line, column and construct, not by instance, so a
+line of a module with several instances is reached when one instance
+reached it.
+
+The points of a build are those of its top-level harness, limited to the
+files of ``rtl/ozk_dpd_<build>.f``, so testbench files are not counted. A
+point counts as reached when a run of that build or any unit test reached
+it. A unit test compiles its modules alone, at times with other parameters,
+and its points that the build does not elaborate are ignored. Runs of the
+other build do not count.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` holds one line range per line, with the build
+it applies to and its reason. Every line and branch point in the range is
+left out of the count. Only code that cannot be reached by construction,
+code that exists for assertions only, or a debug read path may be excluded.
+A whole unit or code that is merely not tested yet is never excluded.
+
+============  ==================================  ===============================================
+Build         Lines                               Reason
+============  ==================================  ===============================================
+both          ``ozk_ram_sp.sv`` 34 to 74          constant functions that choose the macro tiling
+both          ``ozk_peak_limiter.sv`` 34 to 42    constant function of the reciprocal square
+                                                  root table
+both          ``ozk_adder_tree.sv`` 19 to 27      constant functions of the row counts
+Macro         ``ozk_solver_pkg.sv`` 76 to 82      constant function of the column offset table
+Small-cell    ``ozk_adder_tree.sv`` 30, 31 and    the tree of one branch has two terms, which
+              42 to 49                            form no carry-save group
+============  ==================================  ===============================================
+
+A constant function is evaluated only at elaboration, where Verilator still
+places points in its body.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are covergroups in
+``dv/tb/top/ozk_tb_coverage.svh``, compiled into both top-level harnesses.
+Most are sampled from the APB transfers that the harness sees. The ILC law,
+the halving count and the selection handshake are taken from signals inside
+the block, because no port or register shows them.
+
+=====================  ======================================  =================================================
+Group                  Bins                                    Sampled from
+=====================  ======================================  =================================================
+``cg_job_end``         each job crossed with done, aborted     a ``JOB_STATUS`` read with ``BUSY`` clear
+                       and failed (15 bins)
+``cg_rollback``        IDENTIFY, TRACK, VERIFY                 a ``JOB_STATUS`` read with ``ERR_NOT_BETTER``
+``cg_abort``           each phase from REF to RESTORE (SOLVE   an ABORT written while the last ``JOB_STATUS``
+                       and LUT only in the Macro build)        read showed ``BUSY`` and that phase
+``cg_error``           every logged error code, that is        a valid ``LOG_DATA`` read and the result of a
+                       every code but 0, 14 and 15 (10 and     ``JOB_STATUS`` read
+                       11 only in the Macro build)
+``cg_capture_size``    L = 1 to 64, N = 1,024 to 8,192         an IDENTIFY written, with the ``ILC_CTRL`` value
+                                                               last written
+``cg_learning``        linear law, gain law, threshold         the ``ILC_CTRL.GAIN_LAW`` of an IDENTIFY written,
+                       fallback, step halving, divergence      a sample below the amplitude threshold under the
+                       abort                                   gain law (``ozk_ilc_law``), an increase of the
+                                                               halving count (``ozk_ilc``), and an IDENTIFY
+                                                               ending in ``ERR_DIVERGED``
+``cg_swap``            flip at a strobe, flip on the strobe    ``o_ack`` and ``o_timeout_hit`` of each actuator,
+                       timeout, change withdrawn               and an arm back to the live selection while a
+                                                               change is pending
+``cg_reject``          overrange, gap, blanking, slip          a ``CAP_REJECTS`` read with the field non-zero
+``cg_limiter``         limiting in traffic and in playback     the over-limit compare of each peak limiter, with
+                                                               the source of that pair
+``cg_branch``          delay 0 and 15, lag 0 and 15            a ``CH_BRANCH_CFG`` write that is accepted
+=====================  ======================================  =================================================
+
+Results
+~~~~~~~
+
+The figures below come from ``make coverage`` on the data of the tests run
+while coverage was added, not from a full ``make test``. They are therefore
+lower bounds of what the suite reaches. The tests were the Small-cell
+top-level tests except ``top_small_reset_random``, the Macro tests
+``identify_abort_phases``, ``identify_clocks``, ``identify_diverge``,
+``identify_gain``, ``identify_job_errors``, ``identify_overrange``,
+``identify_rollback``, ``identify_swap_strobe``, ``track_timeout``,
+``top_bypass``, ``top_errors``, ``top_irq``, ``top_meet``,
+``top_peak_limit``, ``top_regs`` and ``top_reset``, and the unit tests
+``fp_unit``, ``bin_fit_unit`` and ``ilc_unit``.
+The cover points that were not hit are listed in the known issues.
+
+===========  ======================  ======================  ============
+Build        Lines                   Branches                Cover points
+===========  ======================  ======================  ============
+Macro        96.0 % (6,596/6,874)    95.0 % (3,120/3,284)    73/85
+Small-cell   89.7 % (5,489/6,116)    88.9 % (2,650/2,980)    40/81
+===========  ======================  ======================  ============
+
+Run time
+~~~~~~~~
+
+The instrumentation costs build and simulation time in every test. It was
+measured on the Small-cell harness, built and run once with and once without
+coverage at the same time on the same machine. The machine carried about
+four times its core count in other work, so only processor times are
+comparable, and wall-clock figures are not given. The figures with coverage
+are from ``make test-small_identify`` and ``make test-identify_clocks``.
+
+==========================================  ===============  ===============
+Figure                                      Without          With coverage
+==========================================  ===============  ===============
+generated C++ of the Macro harness, lines   1,103,823        1,386,806
+generated C++ of the Small-cell harness     324,615          425,978
+Macro harness build, processor time         not measured     1,553 s
+Small-cell harness build, processor time    335 s            422 s
+``small_identify`` run, processor time      11.7 s           18.1 s
+``identify_clocks`` run, processor time     not measured     142.8 s
+==========================================  ===============  ===============
+
+A harness build takes about 26 % more processor time and a top-level run
+about 55 % more. ``make test`` took 950 s on 8 cores without coverage, of
+which most is simulation, so a full ``make test`` with coverage is expected
+to take 1,250 to 1,500 s. Collecting the data in the same runs still costs
+less than a second pass of the suite. A Macro harness build was not timed
+without coverage, because the comparison build could not finish on the
+loaded machine in the time available.
+
+==========================  ==================================================
+CI step                     Run time
+==========================  ==================================================
+``make lint``               13 s, from the last full CI run, plus the Verible
+                            check of every RTL file (12 s)
+``make test``               950 s in the last full CI run, without coverage.
+                            1,250 to 1,500 s expected with coverage.
+``make elab``               37 s, from the last full CI run
+``make coverage``           18 s on the data above
+``make formal``             not run here. It runs in the background beside
+                            ``make test``. Each proof is limited to 1,200 s,
+                            and the peak-limiter proof reached that limit when
+                            it was last run.
+``make mutants``            1,230 s in the last full CI run. Mutant runs are
+                            now built without coverage.
+==========================  ==================================================

@@ -66,15 +66,17 @@ Predistortion" (section 3).
 The test command is
 
 ```
-make lint test elab mutants
+make lint test elab coverage formal mutants
 ```
 
 which is what `.ci/run` runs after installing the Python packages it needs
-(scipy 1.16.3 and py3gpp 0.6.0, pinned). `make synth` synthesizes and times a
-design on ASAP7 with the stock OpenROAD flow from a folder outside the
-repository, and `make formal` runs the SymbiYosys proofs. Tools expected on
-the path are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys and the
-OpenROAD flow scripts in `$FLOW_HOME`.
+(scipy 1.16.3 and py3gpp 0.6.0, pinned). `make coverage` reports the coverage
+data that `make test` left and must follow it. `make formal` runs the
+SymbiYosys proofs. `make synth` synthesizes and times a design on ASAP7 with
+the stock OpenROAD flow from a folder outside the repository. Tools expected
+on the path are Verilator 5.052 with verilator_coverage, slang, Verible, Yosys
+with read_slang, SymbiYosys with bitwuzla and yices, and the OpenROAD flow
+scripts in `$FLOW_HOME`.
 
 ## Measured results
 
@@ -99,6 +101,8 @@ identification tests.
 | one actuator at 307.2 MHz, ASAP7 slow corner | no negative slack | +1,628.9 ps, 892,630 cells after synthesis | `synth` |
 | every other unit at 307.2 MHz, ASAP7 slow corner | no negative slack | +975.4 ps worst after synthesis (register block); the full tile alone not re-timed on the present RTL | `synth SYNTH_DESIGN=<unit>` |
 | full Macro build at 307.2 MHz, ASAP7 slow corner | no negative slack | +718.4 ps after synthesis, timed hierarchically against unit models, 5,483,640 cells, 51 RAM macros | `synth-macro` |
+| line and branch coverage of the RTL, per build | 90 % of lines and of branches | Macro 96.0 % and 95.0 %, Small-cell 89.7 % and 88.9 %, on 30 of the tests (doc/verification.rst) | `coverage` |
+| cover points of the test plan | every point hit | Macro 73 of 85, Small-cell 40 of 81, on the same tests | `coverage` |
 
 Synthesis runs outside CI (`make synth`, `make synth-units`, `make
 synth-macro`), and unit and full-build timing are listed in doc/signoff.rst.
