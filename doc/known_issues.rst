@@ -67,23 +67,21 @@ Checks that fail or do not run
        450 s. With coverage built into every simulation, ``make test`` is
        expected to take 1,250 to 1,500 s, which puts CI near 45 minutes.
    * - ``make coverage``
-     - ``make coverage`` has not been run on a full ``make test``. On the
-       tests run while it was added, listed in the verification document,
-       the Macro build reaches 96.0 % of its lines and 95.0 % of its
-       branches, and the Small-cell build 89.7 % and 88.9 %, below the 90 %
-       target. The target fails on the cover points of both builds. The 12
-       Macro points not hit are L = 32 and 64, N = 4,096,
-       ``ERR_CONDITION``, ``ERR_PIVOT``, ``ERR_LOW_DRIVE``,
-       ``ERR_OUT_OF_WINDOW``, a TRACK ending without error, a VERIFY aborted
-       and a VERIFY rolled back, and the blanking and slip rejections. Of
-       the 81 Small-cell points, 41 were not hit, because the Small-cell
-       tests run here have no ABORT sweep, no error sweep and no estimated
-       alignment. No test found in the suite starts an IDENTIFY at
-       N = 4,096 in either build, or writes a branch delay or lag of 15 in
-       the Small-cell build, so these points are expected to fail a full run
-       as well. The Small-cell tests ``small_abort``, ``small_load``,
-       ``small_phases`` and ``small_rollback`` were added after these runs
-       and have not been run with coverage.
+     - ``make coverage`` has not been run on a full ``make test``. On the tests
+       run while it was added, listed in the verification document, the Macro
+       build reaches 96.3 % of its lines and 95.3 % of its branches, and the
+       Small-cell build 89.7 % and 88.9 %, below the 90 % target. The target
+       fails on the cover points of both builds. The 10 Macro points not hit
+       are L = 32 and 64, N = 4,096, ``ERR_CONDITION``, ``ERR_PIVOT``,
+       ``ERR_LOW_DRIVE``, a TRACK ending without error, a VERIFY aborted, a
+       VERIFY rolled back and the blanking rejection. Of the 81 Small-cell
+       points, 41 were not hit, mostly ABORT phases, job errors and capture
+       rejections, which the Small-cell tests run here do not exercise. No test
+       found in the suite starts an IDENTIFY at N = 4,096 in either build, or
+       writes a branch delay or lag of 15 in the Small-cell build, so these
+       points are expected to fail a full run as well. The Small-cell tests
+       ``small_abort``, ``small_load``, ``small_phases`` and ``small_rollback``
+       were added after these runs and have not been run with coverage.
    * - Sequencer testbench cycle limit
      - The watchdog of ``test-seq_unit`` was raised from 400,000 to 2,000,000
        clocks when the ABORT sweep over every phase of IDENTIFY and TRACK was

@@ -1674,9 +1674,10 @@ The figures below come from ``make coverage`` on the data of the tests run
 while coverage was added, not from a full ``make test``. They are therefore
 lower bounds of what the suite reaches. The tests were the Small-cell
 top-level tests except ``top_small_reset_random``, the Macro tests
-``identify_abort_phases``, ``identify_clocks``, ``identify_diverge``,
-``identify_gain``, ``identify_job_errors``, ``identify_overrange``,
-``identify_rollback``, ``identify_swap_strobe``, ``track_timeout``,
+``identify_abort_phases``, ``identify_align_sweep``, ``identify_clocks``,
+``identify_diverge``, ``identify_gain``, ``identify_job_errors``,
+``identify_lut_load_track``, ``identify_overrange``, ``identify_rollback``,
+``identify_slip_half48``, ``identify_swap_strobe``, ``track_timeout``,
 ``top_bypass``, ``top_errors``, ``top_irq``, ``top_meet``,
 ``top_peak_limit``, ``top_regs`` and ``top_reset``, and the unit tests
 ``fp_unit``, ``bin_fit_unit`` and ``ilc_unit``.
@@ -1685,7 +1686,7 @@ The cover points that were not hit are listed in the known issues.
 ===========  ======================  ======================  ============
 Build        Lines                   Branches                Cover points
 ===========  ======================  ======================  ============
-Macro        96.0 % (6,596/6,874)    95.0 % (3,120/3,284)    73/85
+Macro        96.3 % (6,618/6,874)    95.3 % (3,130/3,284)    75/85
 Small-cell   89.7 % (5,489/6,116)    88.9 % (2,650/2,980)    40/81
 ===========  ======================  ======================  ============
 

@@ -101,8 +101,8 @@ identification tests.
 | one actuator at 307.2 MHz, ASAP7 slow corner | no negative slack | +1,628.9 ps, 892,630 cells after synthesis | `synth` |
 | every other unit at 307.2 MHz, ASAP7 slow corner | no negative slack | +975.4 ps worst after synthesis (register block); the full tile alone not re-timed on the present RTL | `synth SYNTH_DESIGN=<unit>` |
 | full Macro build at 307.2 MHz, ASAP7 slow corner | no negative slack | +718.4 ps after synthesis, timed hierarchically against unit models, 5,483,640 cells, 51 RAM macros | `synth-macro` |
-| line and branch coverage of the RTL, per build | 90 % of lines and of branches | Macro 96.0 % and 95.0 %, Small-cell 89.7 % and 88.9 %, on 30 of the tests (doc/verification.rst) | `coverage` |
-| cover points of the test plan | every point hit | Macro 73 of 85, Small-cell 40 of 81, on the same tests | `coverage` |
+| line and branch coverage of the RTL, per build | 90 % of lines and of branches | Macro 96.3 % and 95.3 %, Small-cell 89.7 % and 88.9 %, on 33 of the tests (doc/verification.rst) | `coverage` |
+| cover points of the test plan | every point hit | Macro 75 of 85, Small-cell 40 of 81, on the same tests | `coverage` |
 
 Synthesis runs outside CI (`make synth`, `make synth-units`, `make
 synth-macro`), and unit and full-build timing are listed in doc/signoff.rst.
