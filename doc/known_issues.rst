@@ -261,4 +261,8 @@ Weaknesses
    * - Case statements without a default
      - Verilator gives no branch point to the missing default of a case
        statement, so such a fall-through is not counted as a branch.
-
+   * - Exclusions by line number
+     - Each exclusion is a line range. ``make coverage`` fails on a range that
+       matches no point, but a range that an edit has moved onto other code
+       is not detected, so the ranges must be checked when their files
+       change.

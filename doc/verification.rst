@@ -1623,7 +1623,7 @@ both          ``ozk_ram_sp.sv`` 34 to 74          constant functions that choose
 both          ``ozk_peak_limiter.sv`` 34 to 42    constant function of the reciprocal square
                                                   root table
 both          ``ozk_adder_tree.sv`` 19 to 27      constant functions of the row counts
-Macro         ``ozk_solver_pkg.sv`` 76 to 82      constant function of the column offset table
+Macro         ``ozk_solver_pkg.sv`` 129 to 135    constant function of the column offset table
 Small-cell    ``ozk_adder_tree.sv`` 30, 31 and    the tree of one branch has two terms, which
               42 to 49                            form no carry-save group
 ============  ==================================  ===============================================
