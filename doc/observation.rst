@@ -578,7 +578,8 @@ Results
 ``o_align_update`` then carries ``known`` high, D, the refined fraction, c and
 the step of ``i_align``. ``o_gain_extremes_valid`` pulses on the same clock
 with ``o_jmin`` and ``o_jmax``, unless no sample reached the threshold. The
-extremes hold until the next alignment.
+extremes hold until the next alignment. The register block keeps them for
+the chain of ``o_align_update`` in ``CH_LOOP_GAIN``.
 
 A search that fails raises ``o_align_fail`` one clock after the search ends.
 A gain pass with ``S = 0`` also fails, with ``ERR_OUT_OF_WINDOW``, because the

@@ -1057,6 +1057,20 @@ Alignment
      - RW
      - 0
      - Linear-law step gamma, unsigned Q3.13, as ILC_STEP.
+   * - 0x34
+     - CH_LOOP_GAIN
+     - 15:0
+     - JMIN
+     - RO
+     - 0
+     - Smallest normalized loop gain Jmin, unsigned Q4.12.
+   * -
+     -
+     - 31:16
+     - JMAX
+     - RO
+     - 0
+     - Largest normalized loop gain Jmax, unsigned Q4.12.
 
 The alignment registers hold the loop alignment that the observation unit
 measured for the chain, and software can preload them. Writing them while a
@@ -1067,6 +1081,13 @@ one clock after the chain input port, to the ORx port. A pair presented on
 ``i_tx_pair`` (or played back) in clock t whose observation arrives on
 ``i_orx_pair`` in clock t + T therefore has ``DELAY = 2(T - 1)``. The same
 value serves averaged and live captures.
+
+``CH_LOOP_GAIN`` holds the loop gain extremes that the last alignment
+estimate of the chain measured, the same words from which the automatic step
+``2/(Jmin + Jmax)`` is divided. Every estimate that completes with at least
+one sample at or above ``ILC_AMP_THRESHOLD`` writes both fields, whether or
+not ``ILC_CTRL.AUTO_STEP`` is set. A failed estimate, or one that finds no
+such sample, leaves the register as it was.
 
 NMSE norms
 ~~~~~~~~~~
@@ -1114,6 +1135,52 @@ NMSE norms
 The live pair is written by the baseline capture of IDENTIFY and VERIFY and
 by the live capture of TRACK and MONITOR, the candidate pair by every
 verification capture. Both words of a pair change on the same clock.
+
+Decision state
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 20 7 15 7 11 41
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 0x50
+     - CH_NOISE_ENERGY
+     - 31:0
+     - ENERGY
+     - RO
+     - 0
+     - ORx noise energy per sample eta, FP32, in the units of the NMSE norms.
+   * - 0x54
+     - CH_PEAK_BANK0
+     - 31:0
+     - PEAK
+     - RO
+     - 0
+     - Verified peak power of bank 0, unsigned integer (full scale is 2^30).
+   * - 0x58
+     - CH_PEAK_BANK1
+     - 31:0
+     - PEAK
+     - RO
+     - 0
+     - Verified peak power of bank 1, as CH_PEAK_BANK0.
+
+These registers show the values that the sequencer keeps for the decision,
+as the sequencer description defines them. ``CH_NOISE_ENERGY`` is the noise
+energy that a TRACK of the chain subtracts from its pooled norms. It is
+replaced by every IDENTIFY and VERIFY of the chain with L of 2 or more,
+whether the candidate commits or not. ``CH_PEAK_BANK0`` and
+``CH_PEAK_BANK1`` hold the largest ``I^2 + Q^2`` at the chain input during
+the verification that last committed each bank. The decision reads only the
+value of the live bank. The value of an empty or loaded bank is left from
+its last commit and is not used.
 
 Datapath configuration
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1536,6 +1603,11 @@ i_nmse              in     nmse_update_t               writes ``CH_NMSE_*`` of o
 i_align             in     align_update_t              writes ``CH_ALIGN_*`` of one chain
 i_reject_count      in     [4][8]                      ``CAP_REJECTS``, rejected repetitions by reason
 i_corr_sat_count    in     CORR_SAT_COUNT_W            ``CORR_SAT_COUNT``, from the correlator
+i_extremes_valid    in     1                           writes ``CH_LOOP_GAIN`` of one chain
+i_extremes_chain    in     CHAIN_W                     chain of the alignment estimate
+i_jmin, i_jmax      in     loop_gain_t                 loop gain extremes, unsigned Q4.12
+i_noise_energy      in     CHAINS x fp32_t             ``CH_NOISE_ENERGY``, from the sequencer
+i_bank_peak         in     CHAINS x 2 x peak_power_t   ``CH_PEAK_BANK0`` and ``CH_PEAK_BANK1``
 o_search_window     out    search_window_t             ``CAP_SEARCH_WINDOW``
 o_align_fixed       out    1                           ``ILC_CTRL.ALIGN_FIXED``
 i_orx_steer         in     orx_steer_t                 ORx steering by a running job
@@ -1570,6 +1642,6 @@ descriptions of the tables above. ``make test-regs_header`` compiles the
 header into a testbench and compares its register and chain offsets, window
 bases, the slope window macro, build constants, interrupt bit positions and
 every code of the job, selection, bank state, owner, trial, capture memory,
-phase and error enumerations with the package ``ozk_pkg``, 137 values in
+phase and error enumerations with the package ``ozk_pkg``, 143 values in
 all. Field positions and masks that only the register block defines (for
 example those of ``JOB_CMD``) are not compared with the header.

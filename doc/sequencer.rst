@@ -282,7 +282,8 @@ datapath configuration write                      both banks empty, no floor unt
 DPD disable, DPD enable                           unchanged, no floor while in bypass
 ================================================  =========================================
 
-The peak is not mapped to a register.
+The kept peaks of the two banks read in ``CH_PEAK_BANK0`` and
+``CH_PEAK_BANK1`` of the chain.
 
 Live scoring
 ~~~~~~~~~~~~
@@ -312,7 +313,8 @@ per sample of the chain is
 
 or 0 when the difference is negative. It is kept per chain in FP32, cleared
 by reset, and replaced by every such measurement, whether the candidate
-commits or not. A job with L = 1 leaves it unchanged.
+commits or not. A job with L = 1 leaves it unchanged. It reads in
+``CH_NOISE_ENERGY`` of the chain.
 
 With ``n = 4N`` samples per set, TRACK forms
 
@@ -491,6 +493,8 @@ o_job_done           out  logic                     job ended without error, one
 o_job_error          out  logic                     job ended with an error, one clock
 o_nmse_alarm         out  logic                     monitored NMSE above the alarm, one clock
 o_nmse               out  nmse_update_t             norms for ``CH_NMSE_*``, one clock
+o_noise_energy       out  fp32_t [CHAINS]           noise energy kept for each chain
+o_bank_peak          out  peak_power_t [CHAINS][2]  verified peak kept for each chain and bank
 o_orx_steer          out  orx_steer_t               chain the running job observes
 o_ref_locked         out  logic                     APB writes into REF are refused
 i_ref_written        in   logic                     an APB write into REF completed

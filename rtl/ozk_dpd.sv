@@ -158,6 +158,8 @@ module ozk_dpd
   logic gain_extremes_valid;
   loop_gain_t jmin;
   loop_gain_t jmax;
+  fp32_t [CHAINS-1:0] noise_energy;
+  peak_power_t [CHAINS-1:0][1:0] bank_peak;
   align_update_t align_update;
   align_update_t align_store;
   logic [REJECT_REASONS-1:0][REJECT_COUNT_W-1:0] reject_count;
@@ -226,6 +228,12 @@ module ozk_dpd
       .i_align          (align_store),
       .i_reject_count   (reject_count),
       .i_corr_sat_count (corr_sat_count),
+      .i_extremes_valid (gain_extremes_valid),
+      .i_extremes_chain (align_update.chain),
+      .i_jmin           (jmin),
+      .i_jmax           (jmax),
+      .i_noise_energy   (noise_energy),
+      .i_bank_peak      (bank_peak),
       .o_search_window  (search_window),
       .o_align_fixed    (align_fixed),
       .i_orx_steer      (orx_steer),
@@ -358,6 +366,8 @@ module ozk_dpd
       .o_job_error      (job_error),
       .o_nmse_alarm     (nmse_alarm_hit),
       .o_nmse           (nmse),
+      .o_noise_energy   (noise_energy),
+      .o_bank_peak      (bank_peak),
       .o_orx_steer      (orx_steer),
       .o_ref_locked     (ref_locked),
       .i_ref_written    (ref_written),

@@ -254,6 +254,10 @@ package ozk_pkg;
   localparam int LOOP_GAIN_FRAC_BITS = 12;
   typedef logic [LOOP_GAIN_W-1:0] loop_gain_t;
 
+  // verified peak power max(I^2 + Q^2) of the chain input, exact
+  localparam int PEAK_POWER_W = 2 * SAMPLE_W;
+  typedef logic [PEAK_POWER_W-1:0] peak_power_t;
+
   typedef struct packed {
     logic [15:0] settle;
     logic [31:0] watchdog;
@@ -532,10 +536,14 @@ package ozk_pkg;
   localparam logic [7:0] CH_ALIGN_GAIN_I = 8'h28;
   localparam logic [7:0] CH_ALIGN_GAIN_Q = 8'h2C;
   localparam logic [7:0] CH_ALIGN_STEP = 8'h30;
+  localparam logic [7:0] CH_LOOP_GAIN = 8'h34;
   localparam logic [7:0] CH_NMSE_LIVE_ERR = 8'h40;
   localparam logic [7:0] CH_NMSE_LIVE_REF = 8'h44;
   localparam logic [7:0] CH_NMSE_CAND_ERR = 8'h48;
   localparam logic [7:0] CH_NMSE_CAND_REF = 8'h4C;
+  localparam logic [7:0] CH_NOISE_ENERGY = 8'h50;
+  localparam logic [7:0] CH_PEAK_BANK0 = 8'h54;
+  localparam logic [7:0] CH_PEAK_BANK1 = 8'h58;
   localparam logic [7:0] CH_BRANCH_CFG = 8'h80;
   localparam logic [7:0] CH_COEFF_MAP = 8'hC0;
 

@@ -31,6 +31,11 @@ module ozk_regs_chain
     input logic i_nmse_candidate,
     input fp32_t i_nmse_error,
     input fp32_t i_nmse_reference,
+    input logic i_loop_gain_wr,
+    input loop_gain_t i_jmin,
+    input loop_gain_t i_jmax,
+    input fp32_t i_noise_energy,
+    input peak_power_t [1:0] i_bank_peak,
 
     output logic o_enable_wr,
     output logic o_enable_value,
@@ -72,6 +77,10 @@ module ozk_regs_chain
   logic is_align_gain_q;
   logic is_align_step;
   logic is_nmse;
+  logic is_loop_gain;
+  logic is_noise;
+  logic is_peak_bank0;
+  logic is_peak_bank1;
   logic is_branch;
   logic is_map;
   logic [BRANCH_W-1:0] branch_index;
@@ -89,6 +98,10 @@ module ozk_regs_chain
   assign is_align_gain_q = i_offset == CH_ALIGN_GAIN_Q;
   assign is_align_step = i_offset == CH_ALIGN_STEP;
   assign is_nmse = i_offset[7:4] == CH_NMSE_LIVE_ERR[7:4];
+  assign is_loop_gain = i_offset == CH_LOOP_GAIN;
+  assign is_noise = i_offset == CH_NOISE_ENERGY;
+  assign is_peak_bank0 = i_offset == CH_PEAK_BANK0;
+  assign is_peak_bank1 = i_offset == CH_PEAK_BANK1;
   assign branch_index = i_offset[5:2];
   assign map_index = i_offset[4:2];
   assign is_branch = i_offset[7:6] == CH_BRANCH_CFG[7:6] && int'(branch_index) < BRANCHES;
@@ -98,8 +111,11 @@ module ozk_regs_chain
   assign is_align = is_align_delay || is_align_frac || is_align_gain_i || is_align_gain_q ||
       is_align_step;
 
+  logic is_measured;
+  assign is_measured = is_loop_gain || is_noise || is_peak_bank0 || is_peak_bank1;
+
   assign o_mapped = is_ctrl || is_status || is_peak || is_guard || is_timeout || is_lut_sat ||
-      is_align || is_nmse || is_branch || is_map;
+      is_align || is_nmse || is_measured || is_branch || is_map;
 
   // registers
   mag_t peak_limit_r;
@@ -108,6 +124,8 @@ module ozk_regs_chain
   logic [COUNT_W-1:0] lut_sat_count_r;
   align_t align_r;
   fp32_t [3:0] nmse_r;
+  loop_gain_t jmin_r;
+  loop_gain_t jmax_r;
   branch_cfg_t [BRANCHES-1:0] branch_cfg_r;
   coeff_map_t [COEFFS-1:0] coeff_map_r;
 
@@ -155,7 +173,7 @@ module ozk_regs_chain
 
   always_comb begin
     o_write_err = ERR_NONE;
-    if (is_status || is_nmse) begin
+    if (is_status || is_nmse || is_measured) begin
       o_write_err = ERR_REFUSED_WRITE;
     end else if (enable_set && i_bank_status.enable_refused) begin
       o_write_err = ERR_NO_COMMITTED;
@@ -197,6 +215,8 @@ module ozk_regs_chain
       lut_sat_count_r <= '0;
       align_r <= '0;
       nmse_r <= '0;
+      jmin_r <= '0;
+      jmax_r <= '0;
       branch_cfg_r <= '0;
       coeff_map_r <= '0;
     end else begin
@@ -223,6 +243,11 @@ module ozk_regs_chain
       if (i_nmse_wr) begin
         nmse_r[{i_nmse_candidate, 1'b0}] <= i_nmse_error;
         nmse_r[{i_nmse_candidate, 1'b1}] <= i_nmse_reference;
+      end
+
+      if (i_loop_gain_wr) begin
+        jmin_r <= i_jmin;
+        jmax_r <= i_jmax;
       end
 
       for (int k = 0; k < BRANCHES; k++) begin
@@ -263,6 +288,10 @@ module ozk_regs_chain
     if (is_timeout) o_rdata = timeout_count_r;
     if (is_lut_sat) o_rdata = lut_sat_count_r;
     if (is_nmse) o_rdata = nmse_r[i_offset[3:2]];
+    if (is_loop_gain) o_rdata = {jmax_r, jmin_r};
+    if (is_noise) o_rdata = i_noise_energy;
+    if (is_peak_bank0) o_rdata = i_bank_peak[0];
+    if (is_peak_bank1) o_rdata = i_bank_peak[1];
   end
 
   assign o_peak_limit = peak_limit_r;

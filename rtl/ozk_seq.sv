@@ -36,6 +36,8 @@ module ozk_seq
     output logic o_job_error,
     output logic o_nmse_alarm,
     output nmse_update_t o_nmse,
+    output fp32_t [CHAINS-1:0] o_noise_energy,
+    output peak_power_t [CHAINS-1:0][1:0] o_bank_peak,
     output orx_steer_t o_orx_steer,
     output logic o_ref_locked,
     input logic i_ref_written,
@@ -315,7 +317,9 @@ module ozk_seq
       .o_decide_c        (trial_c),
       .o_decide_d        (trial_d),
       .i_decide_done     (decide_done),
-      .i_decide_pass     (decide_pass)
+      .i_decide_pass     (decide_pass),
+      .o_noise_energy    (o_noise_energy),
+      .o_bank_peak       (o_bank_peak)
   );
 
   // REF owner tag and parameters of the job

@@ -67,7 +67,11 @@ module ozk_seq_trial
     output fp32_t o_decide_c,
     output fp32_t o_decide_d,
     input  logic  i_decide_done,
-    input  logic  i_decide_pass
+    input  logic  i_decide_pass,
+
+    // kept for the decision, read by the registers
+    output fp32_t [CHAINS-1:0] o_noise_energy,
+    output peak_power_t [CHAINS-1:0][1:0] o_bank_peak
 );
 
   localparam int SEG_W = TRIAL_SEG_W;
@@ -270,6 +274,10 @@ module ozk_seq_trial
     end
   end
 
+  for (genvar c = 0; c < CHAINS; c++) begin : g_noise
+    assign o_noise_energy[c] = noise_r[c];
+  end
+
   always_ff @(posedge i_clk) begin
     if (state_r == TR_IDLE && i_start) begin
       for (int set = 0; set < 2; set++) begin
@@ -383,6 +391,8 @@ module ozk_seq_trial
       end
     end
   end
+
+  assign o_bank_peak = bank_peak_r;
 
   // The floor follows the live bank all the time. Both stay fixed from the job
   // start until the decision, which comes an NMSE pass after the capture.

@@ -146,10 +146,19 @@ reg(C,0x2C,"CH_ALIGN_GAIN_Q","Observation gain, imaginary part.",[
  (23,0,"GAIN_Q","RW","0","Signed, in the observation unit format.")])
 reg(C,0x30,"CH_ALIGN_STEP","Learning step measured for the chain.",[
  (15,0,"STEP","RW","0","Linear-law step gamma, unsigned Q3.13, as ILC_STEP.")])
+reg(C,0x34,"CH_LOOP_GAIN","Loop gain extremes of the last alignment estimate.",[
+ (15,0,"JMIN","RO","0","Smallest normalized loop gain Jmin, unsigned Q4.12."),
+ (31,16,"JMAX","RO","0","Largest normalized loop gain Jmax, unsigned Q4.12.")])
 reg(C,0x40,"CH_NMSE_LIVE_ERR","Error norm of the live set.",[(31,0,"NORM","RO","0","FP32.")])
 reg(C,0x44,"CH_NMSE_LIVE_REF","Reference norm of the live set.",[(31,0,"NORM","RO","0","FP32.")])
 reg(C,0x48,"CH_NMSE_CAND_ERR","Error norm of the candidate.",[(31,0,"NORM","RO","0","FP32.")])
 reg(C,0x4C,"CH_NMSE_CAND_REF","Reference norm of the candidate.",[(31,0,"NORM","RO","0","FP32.")])
+reg(C,0x50,"CH_NOISE_ENERGY","ORx noise energy per sample.",[
+ (31,0,"ENERGY","RO","0","ORx noise energy per sample eta, FP32, in the units of the NMSE norms.")])
+reg(C,0x54,"CH_PEAK_BANK0","Verified peak of bank 0.",[
+ (31,0,"PEAK","RO","0","Verified peak power of bank 0, unsigned integer (full scale is 2^30).")])
+reg(C,0x58,"CH_PEAK_BANK1","Verified peak of bank 1.",[
+ (31,0,"PEAK","RO","0","Verified peak power of bank 1, as CH_PEAK_BANK0.")])
 reg(C,0x80,"CH_BRANCH_CFG","Branch k at 0x80 + 4k, k below BRANCHES.",[
  (3,0,"DELAY","RW","0","Delay m_k in samples. Branch k is at offset 0x80 + 4k."),
  (11,8,"LAG","RW","0","Lag g_k in samples. Refused when m_k + g_k > 15.")])

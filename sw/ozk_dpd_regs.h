@@ -228,10 +228,14 @@
 #define OZK_CH_ALIGN_GAIN_I                      0x28u
 #define OZK_CH_ALIGN_GAIN_Q                      0x2Cu
 #define OZK_CH_ALIGN_STEP                        0x30u
+#define OZK_CH_LOOP_GAIN                         0x34u
 #define OZK_CH_NMSE_LIVE_ERR                     0x40u
 #define OZK_CH_NMSE_LIVE_REF                     0x44u
 #define OZK_CH_NMSE_CAND_ERR                     0x48u
 #define OZK_CH_NMSE_CAND_REF                     0x4Cu
+#define OZK_CH_NOISE_ENERGY                      0x50u
+#define OZK_CH_PEAK_BANK0                        0x54u
+#define OZK_CH_PEAK_BANK1                        0x58u
 #define OZK_CH_BRANCH_CFG(k)                     (0x80u + 4u * (unsigned)(k))
 #define OZK_CH_COEFF_MAP(w)                      (0xC0u + 4u * (unsigned)(w))
 
@@ -302,6 +306,12 @@
 /* CH_ALIGN_STEP */
 #define OZK_CH_ALIGN_STEP_STEP_SHIFT             0u
 #define OZK_CH_ALIGN_STEP_STEP_MASK              0x0000FFFFu
+
+/* CH_LOOP_GAIN */
+#define OZK_CH_LOOP_GAIN_JMIN_SHIFT              0u
+#define OZK_CH_LOOP_GAIN_JMIN_MASK               0x0000FFFFu
+#define OZK_CH_LOOP_GAIN_JMAX_SHIFT              16u
+#define OZK_CH_LOOP_GAIN_JMAX_MASK               0xFFFF0000u
 
 /* CH_BRANCH_CFG */
 #define OZK_CH_BRANCH_CFG_DELAY_SHIFT            0u

@@ -83,10 +83,14 @@ module ozk_tb_regs_header
     expect_value("OZK_CH_ALIGN_GAIN_I", CH_ALIGN_GAIN_I);
     expect_value("OZK_CH_ALIGN_GAIN_Q", CH_ALIGN_GAIN_Q);
     expect_value("OZK_CH_ALIGN_STEP", CH_ALIGN_STEP);
+    expect_value("OZK_CH_LOOP_GAIN", CH_LOOP_GAIN);
     expect_value("OZK_CH_NMSE_LIVE_ERR", CH_NMSE_LIVE_ERR);
     expect_value("OZK_CH_NMSE_LIVE_REF", CH_NMSE_LIVE_REF);
     expect_value("OZK_CH_NMSE_CAND_ERR", CH_NMSE_CAND_ERR);
     expect_value("OZK_CH_NMSE_CAND_REF", CH_NMSE_CAND_REF);
+    expect_value("OZK_CH_NOISE_ENERGY", CH_NOISE_ENERGY);
+    expect_value("OZK_CH_PEAK_BANK0", CH_PEAK_BANK0);
+    expect_value("OZK_CH_PEAK_BANK1", CH_PEAK_BANK1);
     expect_value("OZK_CH_BRANCH_CFG(0)", CH_BRANCH_CFG);
     expect_value("OZK_CH_BRANCH_CFG(1)", CH_BRANCH_CFG + 4);
     expect_value("OZK_CH_COEFF_MAP(0)", CH_COEFF_MAP);
