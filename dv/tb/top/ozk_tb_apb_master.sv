@@ -132,6 +132,79 @@ module ozk_tb_apb_master #(
     o_penable = 1'b0;
   endtask
 
+  // Queued transfers run back to back, each setup phase in the clock right
+  // after the previous access completes, as APB4 allows.
+  typedef struct {
+    bit write;
+    logic [15:0] addr;
+    logic [31:0] data;
+    logic [3:0] strb;
+  } transfer_t;
+
+  transfer_t queue[$];
+  logic [31:0] queue_rdata[$];
+  bit queue_slverr[$];
+  longint unsigned queue_done[$];
+
+  function automatic void queue_write(input logic [15:0] addr, input logic [31:0] data,
+                                      input logic [3:0] strb = 4'hF);
+    queue.push_back('{write: 1'b1, addr: addr, data: data, strb: strb});
+  endfunction
+
+  function automatic void queue_read(input logic [15:0] addr);
+    queue.push_back('{write: 1'b0, addr: addr, data: 32'h0, strb: 4'h0});
+  endfunction
+
+  // results land in queue_rdata, queue_slverr and queue_done, in queue order
+  task automatic run_queue();
+    int waits;
+    queue_rdata.delete();
+    queue_slverr.delete();
+    queue_done.delete();
+    @(negedge i_clk);
+    foreach (queue[n]) begin
+      o_psel = 1'b1;
+      o_penable = 1'b0;
+      o_pwrite = queue[n].write;
+      o_paddr = queue[n].addr;
+      o_pwdata = queue[n].write ? queue[n].data : 32'h0BAD_F00D;
+      o_pstrb = queue[n].write ? queue[n].strb : 4'h0;
+      o_pprot = 3'b010;
+      @(negedge i_clk);
+      o_penable = 1'b1;
+      waits = 0;
+      forever begin
+        @(posedge i_clk);
+        if (i_pready) break;
+        waits++;
+        if (waits > MAX_WAIT) begin
+          errors++;
+          $display("error: queued APB transfer %0d to 0x%04h has no PREADY after %0d wait states",
+                   n, queue[n].addr, MAX_WAIT);
+          break;
+        end
+      end
+      queue_rdata.push_back(i_prdata);
+      queue_slverr.push_back(i_pslverr);
+      queue_done.push_back(i_cycle + 1);
+      last_waits = waits;
+      if (waits > worst_waits) worst_waits = waits;
+      last_error = i_pslverr;
+      last_done  = i_cycle + 1;
+      accesses++;
+      if (trace) begin
+        $display("apb queued %s 0x%04h data 0x%08h strobe %b slverr %0d waits %0d done %0d",
+                 queue[n].write ? "write" : "read", queue[n].addr,
+                 queue[n].write ? queue[n].data : i_prdata, queue[n].strb, i_pslverr, waits,
+                 last_done);
+      end
+      @(negedge i_clk);
+    end
+    o_psel = 1'b0;
+    o_penable = 1'b0;
+    queue.delete();
+  endtask
+
   task automatic idle(int clocks);
     repeat (clocks) @(posedge i_clk);
   endtask

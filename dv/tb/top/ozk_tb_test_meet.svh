@@ -35,6 +35,24 @@ task automatic read_at(input longint unsigned start, input int offset, input log
   done = int'(u_apb.last_done - start);
 endtask
 
+// Runs the queued transfers and fails unless every one completed without
+// wait states in the clock right after the one before.
+task automatic run_back_to_back(string name);
+  int count;
+  count = u_apb.queue.size();
+  u_apb.run_queue();
+  for (int n = 1; n < count; n++) begin
+    if (u_apb.queue_done[n] != u_apb.queue_done[n-1] + 2) begin
+      fail($sformatf("%s: transfer %0d completed %0d clocks after transfer %0d, expected 2", name,
+                     n, u_apb.queue_done[n] - u_apb.queue_done[n-1], n - 1));
+    end
+  end
+endtask
+
+function automatic logic [1:0] shadow_state(logic [31:0] status);
+  return status[14] ? status[7:6] : status[5:4];
+endfunction
+
 task automatic test_meet();
   logic [31:0] status;
   logic [31:0] data;
@@ -159,8 +177,94 @@ task automatic test_meet();
   u_apb.write(REG_IRQ_ENABLE, 32'h0);
   expect_read("LOG_STATUS", REG_LOG_STATUS, 32'h0);
 
+  // BUSY in the clock right behind the command, with no idle clock between
+  // transfers. A refused code and an ABORT at idle start nothing.
+  wait_idle();
+  u_apb.write(REG_IRQ_STATUS, 32'hF);
+  command = 32'(c) << 4 | 32'(JOB_REF_CAPTURE);
+  u_apb.queue_write(REG_JOB_CMD, 32'(c) << 4 | 32'h6);
+  u_apb.queue_read(REG_JOB_STATUS);
+  u_apb.queue_write(REG_JOB_CMD, 32'(JOB_ABORT));
+  u_apb.queue_read(REG_JOB_STATUS);
+  u_apb.queue_write(REG_JOB_CMD, command);
+  u_apb.queue_read(REG_JOB_STATUS);
+  u_apb.queue_read(REG_JOB_STATUS);
+  u_apb.queue_read(REG_JOB_STATUS);
+  u_apb.queue_read(chain_reg(c, CH_STATUS));
+  run_back_to_back("JOB_CMD then JOB_STATUS");
+  if (!u_apb.queue_slverr[0]) fail("JOB_CMD with job code 6 answered without PSLVERR");
+  if (u_apb.queue_slverr[2] || u_apb.queue_slverr[4]) fail("ABORT or REF_CAPTURE at idle answered PSLVERR");
+  if (u_apb.queue_rdata[1][0]) fail("BUSY reads 1 right after a refused JOB_CMD");
+  if (u_apb.queue_rdata[3][0]) fail("BUSY reads 1 right after an ABORT at idle");
+  for (int n = 5; n <= 7; n++) begin
+    if (!u_apb.queue_rdata[n][0]) begin
+      fail($sformatf("JOB_STATUS read %0d clocks after the REF_CAPTURE write reads 0x%08h, BUSY clear",
+                     u_apb.queue_done[n] - u_apb.queue_done[4], u_apb.queue_rdata[n]));
+    end
+  end
+  if (!u_apb.queue_rdata[8][21]) fail($sformatf("CH_STATUS 0x%08h during the REF_CAPTURE, JOB clear",
+                                                u_apb.queue_rdata[8]));
+  expected_log.push_back('{code: ERR_REFUSED_WRITE, chain: 2'd0, phase: PHASE_IDLE});
+
+  // PSTRB = 0 on the datapath configuration of a chain a job owns: refused
+  u_apb.queue_read(REG_JOB_STATUS);
+  u_apb.queue_write(chain_reg(c, CH_BRANCH_CFG), 32'h0000_0102, 4'h0);
+  u_apb.queue_write(chain_reg(c, CH_COEFF_MAP), 32'h0000_0090, 4'h0);
+  u_apb.queue_read(REG_JOB_STATUS);
+  run_back_to_back("PSTRB = 0 during a job");
+  if (!u_apb.queue_slverr[1] || !u_apb.queue_slverr[2]) begin
+    fail("a PSTRB = 0 write to the datapath configuration of the job's chain was accepted");
+  end
+  if (!u_apb.queue_rdata[0][0] || u_apb.queue_rdata[0][15:12] != u_apb.queue_rdata[3][15:12]) begin
+    fail($sformatf("JOB_STATUS 0x%08h and 0x%08h around the refused writes", u_apb.queue_rdata[0],
+                   u_apb.queue_rdata[3]));
+  end
+  repeat (2) begin
+    expected_log.push_back('{code: ERR_REFUSED_WRITE, chain: 2'(c),
+                             phase: phase_e'(u_apb.queue_rdata[0][15:12])});
+  end
+  wait_idle();
+  check_log(1'b0);
+  u_apb.write(REG_IRQ_STATUS, 32'hF);
+
+  // PSTRB = 0 on an open chain: accepted, no byte written, the loaded bank kept
+  u_apb.write(chain_reg(c, CH_BRANCH_CFG), 32'h0000_0203);
+  u_apb.write(chain_reg(c, CH_COEFF_MAP), 32'h0000_1090);
+  u_apb.write(WIN_LUT_BASE + 16'(c * 'h1000), 32'h1000_0000);
+  u_apb.read(chain_reg(c, CH_STATUS), status);
+  if (shadow_state(status) != BANK_LOADED) begin
+    fail($sformatf("CH_STATUS 0x%08h after a LUT write, shadow bank not loaded", status));
+  end
+  u_apb.queue_write(chain_reg(c, CH_BRANCH_CFG), 32'h0000_0F0F, 4'h0);
+  u_apb.queue_write(chain_reg(c, CH_COEFF_MAP), 32'hFFFF_FFFF, 4'h0);
+  u_apb.queue_read(chain_reg(c, CH_BRANCH_CFG));
+  u_apb.queue_read(chain_reg(c, CH_COEFF_MAP));
+  u_apb.queue_read(chain_reg(c, CH_STATUS));
+  run_back_to_back("PSTRB = 0 on an open chain");
+  if (u_apb.queue_slverr[0] || u_apb.queue_slverr[1]) begin
+    fail("a PSTRB = 0 write to the datapath configuration of an open chain answered PSLVERR");
+  end
+  if (u_apb.queue_rdata[2] != 32'h0000_0203 || u_apb.queue_rdata[3] != 32'h0000_1090) begin
+    fail($sformatf("CH_BRANCH_CFG 0x%08h and CH_COEFF_MAP 0x%08h after PSTRB = 0 writes",
+                   u_apb.queue_rdata[2], u_apb.queue_rdata[3]));
+  end
+  if (shadow_state(u_apb.queue_rdata[4]) != BANK_LOADED) begin
+    fail($sformatf("CH_STATUS 0x%08h after PSTRB = 0 writes, the loaded bank was emptied",
+                   u_apb.queue_rdata[4]));
+  end
+
+  // the same value with one byte strobed empties the banks
+  u_apb.write(chain_reg(c, CH_BRANCH_CFG), 32'h0000_0203, 4'h1);
+  u_apb.read(chain_reg(c, CH_STATUS), status);
+  if (shadow_state(status) != BANK_EMPTY) begin
+    fail($sformatf("CH_STATUS 0x%08h after a strobed CH_BRANCH_CFG write, bank not emptied", status));
+  end
+  u_apb.write(chain_reg(c, CH_BRANCH_CFG), 32'h0);
+  u_apb.write(chain_reg(c, CH_COEFF_MAP), 32'h0);
+  check_log(1'b0);
+
   finish($sformatf(
-         "%0d trials, no interrupt or log entry lost, o_irq %0d clocks after REF_CAPTURE and %0d after a refused MONITOR, JOB_CLOCKS %0d",
+         "%0d trials, no interrupt or log entry lost, o_irq %0d clocks after REF_CAPTURE and %0d after a refused MONITOR, JOB_CLOCKS %0d, BUSY set right behind JOB_CMD, PSTRB = 0 writes refused on a job's chain and without effect on an open one",
          trials,
          done_offset,
          event_offset,
