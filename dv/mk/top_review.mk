@@ -1,6 +1,6 @@
 # directed tests of the second design-review cases, on the identification harness
 
-REVIEW_SCORED := reidentify_baseline
+REVIEW_SCORED := reidentify_baseline low_drive track_noisy
 
 # $(1) test, $(2) cycle limit; a test in REVIEW_SCORED passes on score_review.py
 define review_rule

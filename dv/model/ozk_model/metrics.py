@@ -41,3 +41,14 @@ def aclr_db(y, sample_rate, bandwidth, spacing, center=0.0, segment=4096):
     adjacent = max(band_power(freq, psd, center - spacing, bandwidth),
                    band_power(freq, psd, center + spacing, bandwidth))
     return float(10 * np.log10(adjacent / main))
+
+
+def verified_peak(samples):
+    """Largest I^2 + Q^2 of integer samples, the peak power a committed bank keeps."""
+    samples = np.asarray(samples)
+    return int(np.max(samples.real.astype(np.int64) ** 2 + samples.imag.astype(np.int64) ** 2))
+
+
+def peak_floor(live_peak, tolerance):
+    """floor(P_live * FLOOR / 2^16), the lowest peak a candidate may be verified at."""
+    return (int(live_peak) * int(tolerance)) >> 16

@@ -110,6 +110,8 @@
     info({prefix, "estimate"}, $sformatf("%0d %0d %.9f %.12f %.12f %.9f", estimate_known,
                                          estimate_delay, estimate_frac, estimate_c_re,
                                          estimate_c_im, estimate_step));
+    reg_read(chain_reg(chain, CH_LOOP_GAIN), word);
+    info({prefix, "loop_gain"}, $sformatf("%0d %0d", word[15:0], word[31:16]));
   endtask
 
   // delay error in samples of the last read estimate

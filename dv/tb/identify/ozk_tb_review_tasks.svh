@@ -32,6 +32,18 @@
     info({where, "_nmse"}, $sformatf("%.2f %.2f", live_db, cand_db));
   endtask
 
+  // noise energy and verified peaks that the sequencer keeps for the decision
+  task automatic read_decision_state(input string prefix);
+    logic [31:0] noise;
+    logic [31:0] peak0;
+    logic [31:0] peak1;
+    reg_read(chain_reg(chain, CH_NOISE_ENERGY), noise);
+    reg_read(chain_reg(chain, CH_PEAK_BANK0), peak0);
+    reg_read(chain_reg(chain, CH_PEAK_BANK1), peak1);
+    info({prefix, "noise_energy"}, $sformatf("%h", noise));
+    info({prefix, "bank_peaks"}, $sformatf("%0d %0d", peak0, peak1));
+  endtask
+
   // waits until no enable, disable, trial or change is outstanding
   task automatic wait_selection_settled(input int limit, output logic [31:0] status);
     int waited;

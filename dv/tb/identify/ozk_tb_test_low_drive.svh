@@ -14,6 +14,7 @@
     real full_true_db;
     real after_true_db;
     int live_bank;
+    logic [31:0] tolerance;
     bring_up(2048, 1, 4, 1'b0, 1'b1, 40.0, 40, 1.0);
     relax_norm_limit();
     tracing = 1'b0;
@@ -21,6 +22,11 @@
     chain_status(status);
     live_bank = int'(status[1:0]) - 1;
     read_theta(chain, live_bank, theta);
+    info("live_bank", $sformatf("%0d", live_bank));
+    read_decision_state("full_");
+    dump_window(CAP_MEM_REF, samples, "full_ref.txt");
+    reg_read(REG_PEAK_TOLERANCE, tolerance);
+    info("peak_tolerance", $sformatf("%0d", tolerance));
     pa_nmse(4096, full_true_db);
 
     // low drive, same margin of 0 dB
@@ -36,6 +42,8 @@
     read_log();
     read_nmse("low_");
     info("low_result", $sformatf("%0d", result));
+    read_decision_state("low_");
+    dump_window(CAP_MEM_REF, samples, "low_ref.txt");
     chain_status(status);
 
     // the full-drive figure of whatever is live now
@@ -50,5 +58,5 @@
     expect_idle_chain(sel_e'(live_bank + 1), "low drive");
     expect_theta(theta, live_bank, "low drive");
     finish($sformatf("full drive %.2f dB true, low-drive IDENTIFY code %0d, full drive %.2f dB true after it",
-                     full_true_db, result, after_true_db));
+                     full_true_db, result, after_true_db), 1'b1);
   endtask

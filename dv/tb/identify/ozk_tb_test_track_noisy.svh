@@ -23,12 +23,18 @@
     real live_read_db;
     real cand_read_db;
     real margin_db;
+    real identify_true_db;
     int live_bank;
     bit switched;
     bring_up(2048, 2, 4, 1'b0, 1'b1, 40.0, 40, 1.0);
     relax_norm_limit();
     tracing = 1'b0;
     commit_first_set("identify", identify_live_db, identify_cand_db);
+    read_decision_state("identify_");
+    info("orx_signal_rms", $sformatf("%.9f", u_plant.orx.signal_rms));
+    info("orx_width", $sformatf("%0d", u_plant.orx.width));
+    pa_nmse(4096, identify_true_db);
+    info("identify_true_db", $sformatf("%.3f", identify_true_db));
 
     // PA step of 0.1 dB and 1 degree, then the true NMSE of the live set at full load
     u_plant.step(chain, 0.1, 1.0);
@@ -70,6 +76,7 @@
     live_read_db = nmse_db(live_err, live_ref);
     cand_read_db = nmse_db(cand_err, cand_ref);
     info("track", $sformatf("%0d %0d %.2f %.2f", result, switched, live_read_db, cand_read_db));
+    read_decision_state("track_");
     if (!switched) fail("TRACK never reached PHASE_FIT, the load was not raised for the verification");
     if (result != ERR_NONE && result != ERR_NOT_BETTER) fail($sformatf("TRACK ended with code %0d", result));
 
@@ -87,5 +94,5 @@
       expect_theta(theta, live_bank, "rollback");
     end
     finish($sformatf("live set %.2f dB true, TRACK code %0d with registers live %.2f dB and candidate %.2f dB, %.2f dB true after it",
-                     live_true_db, result, live_read_db, cand_read_db, after_true_db));
+                     live_true_db, result, live_read_db, cand_read_db, after_true_db), 1'b1);
   endtask

@@ -17,6 +17,12 @@ REF_FULL_SCALE = 32768
 STEP_LSB = 1 / 8192
 GAIN_EXTREME_LSB = 1 / 4096
 AMP_THRESHOLD = 1024
+
+# Jmin and Jmax are rounded to Q4.12. The 16-bit key may choose a sample
+# whose ratio lies 4.5 * 2^-16 from the extreme, and the FP32 steps add less
+# than 2^-20, both relative.
+KEY_ERROR = 4.5 * 2.0 ** -16
+FP32_ERROR = 2.0 ** -20
 CLOSED_LOOP_TARGET_DB = -40.0
 LOW_SNR_MARGIN_DB = 3.0
 
@@ -152,6 +158,18 @@ def expected_step(run, prefix, found):
     return adapt.pass_gain_extremes(y_norm, ref, AMP_THRESHOLD)
 
 
+def read_loop_gain(run, prefix):
+    low, high = (int(v) for v in run.value(f"{prefix}loop_gain").split())
+    return low * GAIN_EXTREME_LSB, high * GAIN_EXTREME_LSB
+
+
+def check_extreme(run, label, name, found, model):
+    tolerance = GAIN_EXTREME_LSB / 2 + model * (KEY_ERROR + FP32_ERROR)
+    run.check(abs(found - model) <= tolerance,
+              f"{label}: CH_LOOP_GAIN {name} {found:.6f}, model {model:.6f}, tolerance {tolerance:.6f}")
+    return f"{name} {found:.6f} against {model:.6f} (tolerance {tolerance:.6f})"
+
+
 def score_auto_step(run):
     figures = []
     for n in (0, 1):
@@ -162,6 +180,10 @@ def score_auto_step(run):
             continue
         j_min, j_max = expected_step(run, prefix, found)
         step = adapt.optimal_step(j_min, j_max)
+        read_min, read_max = read_loop_gain(run, prefix)
+        label = f"register {programmed:.4f}"
+        figures.append(f"{label}: {check_extreme(run, label, 'Jmin', read_min, j_min)}, "
+                       f"{check_extreme(run, label, 'Jmax', read_max, j_max)}")
 
         # Jmin and Jmax are Q4.12 and the step Q3.13 rounded down
         tolerance = step * step / 2 * 2 * GAIN_EXTREME_LSB + STEP_LSB
