@@ -38,24 +38,24 @@ First review
    * - Automatic step taken from the pass that already used the old step
      - medium
      - Gain extremes taken during the gain estimate of the first capture
-     - ``make test-ilc_unit`` (automatic step with the register at 0 and at 3/Jmax), ``make test-identify_auto_step`` at the top level (fails by 0.0012 in both jobs)
+     - ``make test-ilc_unit`` (automatic step with the register at 0 and at 3/Jmax), ``make test-identify_auto_step`` at the top level (``CH_LOOP_GAIN`` and ``CH_ALIGN_STEP`` against the model of the capture in both jobs, Jmin and Jmax within 0.00012 and the step within 0.0001)
    * - Tracking step ignores the loop gain, so drift is never tracked with
        gavg = 2 and mu = 1
      - medium
      - The tracking pass writes gamma times e
-     - ``make test-ilc_unit`` (tracking pass writes gamma times e), ``make test-track_drift`` and ``make test-track_drift_gain2`` (drift restored with mu = 1 at 60 dB ORx SNR), ``make test-track_drift_snr40`` (the same at 40 dB ORx SNR, fails), ``make test-track_gain_model`` (in the model only the PA gain of 2 refuses a pass that writes e alone)
+     - ``make test-ilc_unit`` (tracking pass writes gamma times e), ``make test-track_drift`` and ``make test-track_drift_gain2`` (drift restored with mu = 1 at 60 dB ORx SNR), ``make test-track_drift_snr40`` (the same at 40 dB ORx SNR), ``make test-track_gain_model`` (in the model only the PA gain of 2 refuses a pass that writes e alone)
    * - Rollback waits forever for a slot strobe on a stopped carrier
      - high
      - Strobe timeout applies an armed change at the next pair, ABORT
        withdraws an unflipped trial, return to traffic after the rollback
        acknowledge
-     - ``make test-actuator_swap`` (strobe timeouts), ``make formal`` (select controller), ``make test-identify_abort_phases`` (ABORT of a tracking trial with strobes stopped), ``make test-track_timeout`` (tracking trial and rollback with strobes stopped, both applied by the timeout), ``make test-top_errors`` (a disable applied by the timeout with the strobes stopped, and counted)
+     - ``make test-actuator_swap`` (strobe timeouts), ``make formal`` (select controller), ``make test-identify_abort_phases`` (ABORT of a tracking trial with strobes stopped), ``make test-track_timeout`` (tracking trial and rollback with strobes stopped, both applied by the timeout), ``make test-top_errors`` (a disable applied by the timeout with the strobes stopped, and counted). An ABORT of a TRACK whose trial is armed waits without bound while ``STROBE_TIMEOUT`` is 0 and no strobe arrives, a listed weakness
    * - A one-sample delay step between baseline and verification lets a
        candidate commit against a falsely bad baseline
      - high
      - Every repetition of every capture is correlated with REF at D-1, D
        and D+1 once D is known
-     - ``make test-observation_unit`` (slip against REF within a capture), ``make test-identify_slip`` (slip within a capture, before the verification and between ILC iterations, fails on the logged phase)
+     - ``make test-observation_unit`` (slip against REF within a capture), ``make test-identify_slip`` (slip within a capture, before the verification and between ILC iterations, fails on the logged phase). Live captures are not slip-checked, a listed weakness
    * - Bank valid bits and bypass were outside the swap, so the first trial
        after reset used an unwritten bank
      - high
@@ -119,9 +119,8 @@ First review
    * - Live verification scores the live set and the candidate on different
        traffic
      - low
-     - No hardware fix, the margin must cover the spread, which the
-       testbench measures
-     - ``make test-monitor_spread`` (0.42 dB over 8 segments at steady load, beside the 1 dB margin). ``make test-identify_track_noisy`` shows the case at 20 dB ORx SNR with different load
+     - Replaced by the pooled live scoring of the second reading
+     - ``make test-monitor_spread`` (0.42 dB over 8 segments at steady load, beside the 1 dB margin), ``make test-identify_track_noisy`` (20 dB ORx SNR with different load)
 
 Second reading
 --------------
@@ -141,7 +140,7 @@ Second reading
      - Both sets are scored over interleaved segments with pooled norms,
        the ORx noise energy measured during identification is subtracted,
        and a difference within the estimation uncertainty is a rejection
-     - Still open. ``make test-identify_track_noisy`` shows a truly worse candidate committing and is a listed known failure
+     - Fixed in the sequencer (eight interleaved live segments, noise correction). ``make test-identify_track_noisy`` (TRACK at 20 dB ORx SNR rolled back with ``ERR_NOT_BETTER``, ``CH_NOISE_ENERGY`` within 1.3 standard deviations of the plant's noise), ``make test-monitor_spread``
    * - The baseline capture after a re-identification starts while the
        actuator is still in bypass, so the live set is scored on bypass
        output
@@ -155,7 +154,7 @@ Second reading
      - Each committed set keeps the peak input amplitude it was verified at,
        and a replacement verified more than a programmed tolerance lower is
        rejected
-     - Not built. ``make test-identify_low_drive`` shows the low-drive set committing and is a listed known failure
+     - Fixed in the sequencer (verified peak per bank, ``PEAK_TOLERANCE``, ``ERR_LOW_DRIVE``). ``make test-seq_peak``, ``make test-identify_low_drive`` (IDENTIFY at 0.3 of full scale ends with ``ERR_LOW_DRIVE``, the kept peak equal to the model's peak of REF)
    * - A DPD enable or disable written during a job corrupts the baseline
        and can be undone by the job's commit or rollback
      - high

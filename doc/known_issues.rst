@@ -174,16 +174,13 @@ Weaknesses
      - The gain pass orders samples by a key with 16-bit mantissas. When two
        ratios lie within about 7e-5 of each other, the sample next to the
        true extreme can be reported.
-   * - Loop gain extremes not readable
-     - Jmin and Jmax have no register, so a top-level test sees only the
-       step they give and cannot tell which extreme is off.
-   * - Verified peak and ORx noise not readable
-     - The verified peak of each bank and the ORx noise energy that the
-       TRACK decision subtracts are kept per chain but cannot be read
-       through registers. No test checks the noise-corrected decision
-       against an independent value, and in ``identify_track_noisy`` the
-       noise energy comes from the 40 dB identification, far below the
-       20 dB noise of the TRACK.
+   * - Noise energy of a TRACK
+     - TRACK subtracts the noise energy of the last IDENTIFY or VERIFY of
+       the chain and does not measure its own. In ``identify_track_noisy``
+       it comes from the 40 dB identification, about 20 dB below the noise
+       of the TRACK, so the noise-corrected decision is not checked at the
+       noise it runs in. The test checks ``CH_NOISE_ENERGY`` against the
+       plant's noise only at 40 dB.
    * - Mutant line kept verbatim
      - ``ozk_obs_slip.sv`` assigns ``limit_msb`` and ``center_msb`` from their
        registers only so that the line of mutant M23 keeps its text.
@@ -211,14 +208,19 @@ Weaknesses
        unused and never logged. A change applied on the strobe timeout and a
        saturated LUT entry are only counted, so the tests print these counts
        rather than check a log entry or an interrupt.
+   * - Register block not timed again
+     - The read multiplexer of each chain gained four words
+       (``CH_LOOP_GAIN``, ``CH_NOISE_ENERGY``, ``CH_PEAK_BANK0`` and
+       ``CH_PEAK_BANK1``) after the last synthesis. The register block's
+       +975.4 ps and the full build's +718.4 ps were measured on the RTL
+       before them. The sequencer now drives the kept noise energies and
+       peaks out to the register block. Neither ``make synth
+       SYNTH_DESIGN=regs`` nor ``make synth SYNTH_DESIGN=seq`` has been run
+       since.
    * - Register meetings not tested
-     - No test covers a ``JOB_STATUS`` read right behind a ``JOB_CMD`` write,
-       because the testbench APB master leaves an idle clock between
-       transfers, nor a write with ``PSTRB`` = 0 to ``CH_BRANCH_CFG`` or
-       ``CH_COEFF_MAP``. A job command meeting a timer visit, an APB and a
-       job theta access, a counter clear meeting an event, and several log
-       entries on one clock cannot be placed on one clock from the ports and
-       are not tested.
+     - A job command meeting a timer visit, an APB and a job theta access, a
+       counter clear meeting an event, and several log entries on one clock
+       cannot be placed on one clock from the ports and are not tested.
    * - Gap and overrange rejections
      - ``identify_job_errors`` checks only that overrange and gap
        rejections together reach the reject limit, because it was written

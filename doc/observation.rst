@@ -569,7 +569,9 @@ threshold. There ``y_norm`` (cut to 16 bits) and ``yd`` span only a few
 hundred LSB, so rounding moves a ratio by up to about 0.2 %, and the extremes
 pick the sample where it moved most. In ``identify_auto_step`` this puts
 2/(Jmin + Jmax) 0.0008 to 0.0020 away from the same figure of a
-floating-point model of the capture.
+floating-point model of the capture. The integer model of the conditioned
+stream that the test uses agrees with ``CH_LOOP_GAIN`` within half a Q4.12
+LSB in both jobs.
 
 Results
 ~~~~~~~

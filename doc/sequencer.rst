@@ -724,17 +724,27 @@ same job must commit and keep the new peak. The run kept 338,753,258 and
 
 The decision rules are checked at the top level by the tests below.
 ``identify_low_drive`` commits a set at full drive with a margin of 0 dB and
-then runs IDENTIFY at a peak of 0.3 of full scale, which must not commit.
+then runs IDENTIFY at a peak of 0.3 of full scale, which must not commit. Its
+scoring script compares the kept peak of the live bank, after both jobs,
+with the largest ``I^2 + Q^2`` of the REF that the first job played, and
+checks that an ``ERR_LOW_DRIVE`` comes with a played peak below the floor.
 ``identify_track_noisy`` runs TRACK at 20 dB ORx SNR after a PA step of
 0.1 dB and 1 degree, with the traffic 3 dB low until the fit starts, and
 fails when a set commits that does not beat the live set's true NMSE by the
-margin.
+margin. Its scoring script compares ``CH_NOISE_ENERGY`` after the first
+IDENTIFY (40 dB ORx SNR, L = 4, N = 2,048) with the noise energy that the
+plant injects, passed through c and the Farrow filter, and allows four
+standard deviations of the estimate.
 
 ==============================  ==============================================  ================================
 Run                             Result                                          Make target
 ==============================  ==============================================  ================================
-IDENTIFY at 0.3 of full scale   ``ERR_LOW_DRIVE``, full-drive NMSE -54.98 dB    ``test-identify_low_drive``
-                                before and after
-TRACK at 20 dB ORx SNR          ``ERR_NOT_BETTER``, pooled live -20.85 dB,      ``test-identify_track_noisy``
-                                candidate -20.54 dB, live set -33.87 dB true
+IDENTIFY at 0.3 of full scale   ``ERR_LOW_DRIVE``, full-drive NMSE -54.96 dB    ``test-identify_low_drive``
+                                before and after, kept peak 285,856,666 equal
+                                to the model, played peak 96,638,897 below
+                                the floor 142,928,333
+TRACK at 20 dB ORx SNR          ``ERR_NOT_BETTER``, pooled live -20.79 dB,      ``test-identify_track_noisy``
+                                candidate -20.82 dB, live set -33.85 dB true,
+                                noise energy 3.322e-6 against 3.171e-6
+                                (+1.26 standard deviations)
 ==============================  ==============================================  ================================

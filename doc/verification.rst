@@ -457,7 +457,15 @@ top_meet           Requests that meet an event on one clock, swept clock by cloc
                    entries must come out once and in order. ``JOB_CLOCKS`` must
                    hold the job length, at most 3 clocks short of the interrupt,
                    and a MONITOR must steer ``o_orx_sel`` to its chain and hand it
-                   back to ``ORX_SELECT``.
+                   back to ``ORX_SELECT``. Back-to-back transfers with no idle
+                   clock then check that ``JOB_STATUS.BUSY`` reads 1 in the
+                   three reads right behind an accepted REF_CAPTURE command and
+                   0 behind a refused code and an ABORT at idle. ``PSTRB`` = 0
+                   writes to ``CH_BRANCH_CFG`` and ``CH_COEFF_MAP`` must be
+                   refused and logged while a job owns the chain, and on an open
+                   chain they must be accepted without changing either register
+                   or emptying a loaded bank, which a one-byte write of the same
+                   value then empties.
 top_plant          Traffic in bypass into the plant, with a thermal step and a
                    drift, ORx steering through ``CAP_CTRL``, a one-sample
                    slip, blanking and a valid gap. The plant log is replayed
@@ -620,20 +628,21 @@ top_peak_limit           22,055 pairs at a steady limit and 177 next to a
                          change equal to the limiter reference, 23,080 limited
                          samples at least 98% of the limit, guard counts 10, 5,
                          0 and 7 as predicted
-top_regs                 174 words at their reset values without wait
-                         states, 1,036 writes accepted and 348 refused and
-                         logged, 962 unmapped addresses read and 241 written,
+top_regs                 192 words at their reset values without wait
+                         states, 1,058 writes accepted and 470 refused and
+                         logged, 944 unmapped addresses read and 236 written,
                          theta and LUT reads 2 wait states, capture reads at
                          most 6, REF writes at most 9, log overflow and its
                          interrupt
-top_regs_table           100 fields, equal to the register description
+top_regs_table           108 fields, equal to the register description
 top_irq                  all four sources on chain 3
 top_errors               every outcome as specified, the disable applied
                          3,006 clocks after its write with ``STROBE_TIMEOUT``
                          at 3,000
 top_meet                 21 trials, no interrupt or log entry lost, ``o_irq``
                          525 clocks after a REF_CAPTURE command (``JOB_CLOCKS``
-                         524) and 10 after a refused MONITOR
+                         524) and 10 after a refused MONITOR, BUSY set right
+                         behind the command, ``PSTRB`` = 0 writes as specified
 top_plant                PA outputs equal to 1.4e-15 of their RMS, all 11,008
                          ORx codes equal, interpolator -68.8 dB against an
                          ideal delay, noise 0.08 dB from the programmed SNR, 35
@@ -913,15 +922,14 @@ identify_noise_gain    ORx blanked to noise alone (about 104 LSB RMS per compone
 identify_auto_step     N = 2,048, L = 4, alignment unknown, ``AUTO_STEP`` set, K = 1. Two
                        jobs with ``CH_ALIGN_STEP`` at 0 and at 3/Jmax are aborted at the
                        first phase shown after the update pass, before the baseline capture
-                       writes OBS. ``CH_ALIGN_STEP`` must equal 2/(Jmin + Jmax) within the
-                       quantization of Jmin and Jmax (Q4.12) and of the step (Q3.13). Jmin
-                       and Jmax are computed from the committed OBS bank and REF at the
-                       estimated delay and fraction with the arithmetic of the gain pass:
-                       the scaled OBS sums through the Farrow with its integer weights,
-                       rounded half up to Q2.16 and saturated, the actuator CORDIC on y_norm
-                       and on REF, and the threshold on the REF magnitude. The quotient and
-                       the normalization by ``|c| = E/|S|`` are taken exactly, because the
-                       observation document gives no rounding for them.
+                       writes OBS. The model conditions the committed OBS bank at the
+                       estimated delay and fraction with the integer Farrow of the
+                       observation unit and takes Jmin and Jmax by their definition
+                       (``pass_gain_extremes``). ``CH_LOOP_GAIN`` must hold each within half
+                       a Q4.12 LSB plus 4.5 * 2^-16 relative for the choice of the extreme
+                       sample and 2^-20 relative for the FP32 steps, and ``CH_ALIGN_STEP``
+                       must equal the model's 2/(Jmin + Jmax) within the quantization of
+                       Jmin and Jmax and of the step (Q3.13).
 identify_align_loop40  As ``identify_clocks`` with N = 2,048, L = 8, K = 6, gamma = 1/Jmax. It
                        must commit, and the closed-loop NMSE in traffic at the plant's true
                        delay must be -40 dB or better, with the best integer lag at zero.
@@ -1112,8 +1120,9 @@ delay 90 and 105 in a window of 90 to 105,   found,          both found,
                                                              ERR_OUT_OF_WINDOW and KNOWN cleared
 averaging gain on noise alone, L = 2 to 64   0.5 dB          -0.055 dB at worst (18.11 dB at L = 64)
 (``identify_noise_gain``)
-automatic step against the model's           Q4.12 and       1.00098 against 0.99980 and 0.99561
-2/(Jmin + Jmax) (``identify_auto_step``)     Q3.13 steps     against 0.99447 (both fail)
+automatic step against the model's           Q4.12 and       1.00000 against 1.00007 and 1.00012
+2/(Jmin + Jmax) (``identify_auto_step``)     Q3.13 steps     against 1.00004, Jmin and Jmax at most
+                                                             0.00012 from the model
 closed-loop NMSE, alignment estimated,       -40 dB          -53.2 dB at the plant's delay of 0.0859
 40 dB ORx SNR, L = 8                                         samples, ACLR -65.4 dB (-32.9 dB at
 (``identify_align_loop40``)                                 zero fraction)
@@ -1383,14 +1392,21 @@ identify_reidentify_baseline  IDENTIFY to a commit (L = 4) with the candidate LU
 identify_low_drive            IDENTIFY to a commit at full drive (L = 2), then IDENTIFY with the
                               traffic scaled to a peak ``|yd|`` of 0.3 of full scale, margin
                               0 dB. The second set must not replace the first, which stays live
-                              with its theta.
+                              with its theta. The scoring script reads REF after each job and
+                              requires the kept peak of the live bank to equal the largest
+                              ``I^2 + Q^2`` of the first REF after both jobs, and an
+                              ``ERR_LOW_DRIVE`` to come with a second REF peaking below the
+                              floor of ``PEAK_TOLERANCE``.
 identify_track_noisy          IDENTIFY to a commit (L = 4), a PA step of 0.1 dB and 1 degree,
                               the ORx SNR lowered to 20 dB, ``TRACK_MU`` of 0.5 and a margin of
                               1 dB. The TRACK live segment runs at 3 dB below the load, which
                               returns to full once the job reaches PHASE_FIT. A commit is an
                               error when the true NMSE after it is not better than the live
                               set's by the margin. After a rollback the live bank and its theta
-                              must be unchanged.
+                              must be unchanged. The scoring script compares
+                              ``CH_NOISE_ENERGY`` after the IDENTIFY with the noise the plant
+                              injects at 40 dB, as the sequencer description gives it, and
+                              requires the TRACK to leave it unchanged.
 ============================  ==================================================================
 
 ================================  ===================================  ========================================
@@ -1406,17 +1422,17 @@ Test                              Expected                             Measured
 ``identify_reidentify_baseline``  live set scored, no bypass pair      passes, 4,176 pairs feed the capture,
                                                                        none bypass. Register -46.42 dB against
                                                                        the model's -46.48 dB
-``identify_low_drive``            low-drive set refused                fails, committed. Full-drive NMSE
-                                                                       -55.3 dB before, -41.4 dB after
-``identify_track_noisy``          no commit of a truly worse set       fails. Registers live -17.66 dB and
-                                                                       candidate -20.71 dB, committed.
-                                                                       True NMSE -33.82 dB before, -30.23 dB
-                                                                       after
+``identify_low_drive``            low-drive set refused                passes, ``ERR_LOW_DRIVE``. Full-drive
+                                                                       NMSE -54.96 dB before and after, kept
+                                                                       peak 285,856,666 equal to the model
+``identify_track_noisy``          no commit of a truly worse set       passes, ``ERR_NOT_BETTER``. Registers
+                                                                       live -20.79 dB and candidate -20.82 dB,
+                                                                       true NMSE -33.85 dB before and after,
+                                                                       noise energy +1.26 standard deviations
+                                                                       from the plant's
 ================================  ===================================  ========================================
 
-The figures are from ``make test-identify_<name>`` of each test. Both
-failures are features not yet built, and both tests are listed as known
-failures.
+The figures are from ``make test-identify_<name>`` of each test.
 
 Mode changes
 ------------
