@@ -634,7 +634,7 @@ top_regs                 192 words at their reset values without wait
                          theta and LUT reads 2 wait states, capture reads at
                          most 6, REF writes at most 9, log overflow and its
                          interrupt
-top_regs_table           108 fields, equal to the register description
+top_regs_table           109 fields, equal to the register description
 top_irq                  all four sources on chain 3
 top_errors               every outcome as specified, the disable applied
                          3,006 clocks after its write with ``STROBE_TIMEOUT``
