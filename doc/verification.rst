@@ -659,8 +659,8 @@ top_small_peak_limit     11,024 pairs at a steady limit and 116 next to a
                          samples at least 98% of the limit, guard counts 8 and
                          4 as predicted
 top_small_regs           92 words at their reset values, 445 writes accepted
-                         and 283 refused, 1,136 unmapped addresses read and
-                         284 written, wait states as in ``top_regs``
+                         and 283 refused, 1,128 unmapped addresses read and
+                         282 written, wait states as in ``top_regs``
 top_small_irq            all four sources on chain 1
 top_small_errors         as ``top_errors``
 top_small_meet           as ``top_meet``
