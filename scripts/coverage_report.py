@@ -98,11 +98,34 @@ def read_exclusions(path, builds, root):
     return entries
 
 
+def read_known_misses(path, builds):
+    """Returns {(build, item): reason}, where item is a cover point name, 'lines' or 'branches'."""
+    entries = {}
+    if not os.path.exists(path):
+        return entries
+    for number, line in enumerate(open(path), start=1):
+        text = line.strip()
+        if not text or text.startswith("#"):
+            continue
+        match = re.fullmatch(r"(\S+)\s+(\S+)\s+(.*)", text)
+        if not match:
+            raise DataError(f"{path}:{number}: expected '<build> <cover point|lines|branches> <reason>'")
+        build, item, reason = match.groups()
+        if build not in builds:
+            raise DataError(f"{path}:{number}: unknown build '{build}'")
+        if len(reason.split()) < 3:
+            raise DataError(f"{path}:{number}: a known miss needs a reason")
+        if (build, item) in entries:
+            raise DataError(f"{path}:{number}: {build} {item} listed twice")
+        entries[(build, item)] = reason
+    return entries
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
-def report(build, universe, hits, cover, exclusions, sources, target, missed_path):
+def report(build, universe, hits, cover, exclusions, sources, target, missed_path, known_misses):
     def excluded(file_name, line):
         for entry in exclusions:
             if entry["build"] in ("all", build) and entry["file"] == file_name and \
@@ -151,20 +174,40 @@ def report(build, universe, hits, cover, exclusions, sources, target, missed_pat
           f"cover points {cover_total - len(cover_missed)}/{cover_total}")
     for file_name, count in per_file.most_common(8):
         print(f"    {count:5d} lines missed in {file_name}")
-    for name in cover_missed:
-        print(f"    cover point never hit: {name}")
-
     failures = []
     if line_total == 0 or branch_total == 0:
         failures.append("no line or branch of the RTL in the data")
     if cover_total == 0:
         failures.append("no cover point in the data")
-    if line_percent < target:
-        failures.append(f"lines {line_percent:.1f}% below the {target:.0f}% target")
-    if branch_percent < target:
-        failures.append(f"branches {branch_percent:.1f}% below the {target:.0f}% target")
-    if cover_missed:
-        failures.append(f"{len(cover_missed)} cover points never hit")
+
+    # a listed miss is reported and does not fail, a listed item now met is reported
+    missed = {"lines": line_percent < target, "branches": branch_percent < target}
+    figures = {"lines": line_percent, "branches": branch_percent}
+    for item in ("lines", "branches"):
+        listed = (build, item) in known_misses
+        if missed[item] and listed:
+            print(f"    KNOWN-MISS {item} {figures[item]:.1f}% below the {target:.0f}% target: "
+                  f"{known_misses[(build, item)]}")
+        elif missed[item]:
+            failures.append(f"{item} {figures[item]:.1f}% below the {target:.0f}% target")
+        elif listed:
+            print(f"    listed but hit: {item} {figures[item]:.1f}%, remove it from the known misses")
+    unlisted = []
+    for name in cover_missed:
+        if (build, name) in known_misses:
+            print(f"    KNOWN-MISS {name}: {known_misses[(build, name)]}")
+        else:
+            print(f"    cover point never hit: {name}")
+            unlisted.append(name)
+    if unlisted:
+        failures.append(f"{len(unlisted)} cover points never hit and not listed as known misses")
+    for listed_build, item in sorted(known_misses):
+        if listed_build != build or item in ("lines", "branches"):
+            continue
+        if item not in cover:
+            failures.append(f"known miss {item} is no cover point of the build")
+        elif cover[item] > 0:
+            print(f"    listed but hit: {item}, remove it from the known misses")
     return failures
 
 
@@ -176,6 +219,7 @@ def main():
     parser.add_argument("--tests", default="", help="tests that must have left data")
     parser.add_argument("--known", default="dv/tests/known_failures.txt")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
+    parser.add_argument("--known-misses", default="dv/coverage/known_misses.txt")
     parser.add_argument("--target", type=float, default=90.0)
     args = parser.parse_args()
     root = os.getcwd()
@@ -205,6 +249,7 @@ def main():
 
     try:
         exclusions = read_exclusions(args.exclusions, args.builds, root)
+        known_misses = read_known_misses(args.known_misses, args.builds)
         unit_code, _ = read_data(os.path.join(args.merged, "unit.dat"), root) \
             if os.path.exists(os.path.join(args.merged, "unit.dat")) else ({}, {})
         for build in args.builds:
@@ -219,7 +264,7 @@ def main():
                 hits[key] = hits.get(key, 0) + entry[0]
             sources = read_file_list(f"rtl/ozk_dpd_{build}.f", root)
             failures = report(build, code, hits, cover, exclusions, sources, args.target,
-                              os.path.join(args.merged, f"{build}_missed.txt"))
+                              os.path.join(args.merged, f"{build}_missed.txt"), known_misses)
             for text in failures:
                 print(f"coverage {build}: FAIL, {text}")
             if failures:
