@@ -51,10 +51,11 @@
       bins align = {PHASE_ALIGN};
       bins update = {PHASE_UPDATE};
       bins fit = {PHASE_FIT};
+      // the bin fitter of the Small-cell build never shows PHASE_SOLVE
 `ifndef OZK_TB_SMALL
       bins solver = {PHASE_SOLVE};
-      bins lut = {PHASE_LUT};
 `endif
+      bins lut = {PHASE_LUT};
       bins baseline = {PHASE_BASELINE};
       bins trial = {PHASE_TRIAL};
       bins verify = {PHASE_VERIFY};
@@ -75,6 +76,7 @@
       bins out_of_window = {ERR_OUT_OF_WINDOW};
       bins diverged = {ERR_DIVERGED};
       bins pivot = {ERR_PIVOT};
+      // only the solver raises these, and the Small-cell build has none
 `ifndef OZK_TB_SMALL
       bins condition = {ERR_CONDITION};
       bins norm = {ERR_NORM};
