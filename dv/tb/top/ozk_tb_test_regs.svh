@@ -242,6 +242,13 @@ task automatic test_regs();
     refused_write(chain_reg(c, CH_CTRL), 32'h1, 4'hF, ERR_NO_COMMITTED, c);
     expect_read($sformatf("CH%0d_STATUS", c), chain_reg(c, CH_STATUS), 32'h0);
     refused_write(chain_reg(c, CH_BRANCH_CFG), 32'h0000_0808, 4'hF, ERR_REFUSED_WRITE, c);
+
+    // delay and lag at their limit of 15, each with the other at 0
+    u_apb.write(chain_reg(c, CH_BRANCH_CFG), 32'h0000_000F);
+    expect_read($sformatf("CH%0d_BRANCH_CFG0 with delay 15", c), chain_reg(c, CH_BRANCH_CFG), 32'h0000_000F);
+    u_apb.write(chain_reg(c, CH_BRANCH_CFG), 32'h0000_0F00);
+    expect_read($sformatf("CH%0d_BRANCH_CFG0 with lag 15", c), chain_reg(c, CH_BRANCH_CFG), 32'h0000_0F00);
+    u_apb.write(chain_reg(c, CH_BRANCH_CFG), 32'h0);
     refused_write(chain_reg(c, CH_COEFF_MAP), 32'h8000_0000 | 32'(BRANCH_COUNT) << 24, 4'hF,
                   ERR_REFUSED_WRITE, c);
     u_apb.write(chain_reg(c, CH_COEFF_MAP), 32'(BRANCH_COUNT - 1) | 32'h0F00_00F0);
