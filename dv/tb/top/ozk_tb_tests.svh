@@ -30,6 +30,10 @@
 `include "ozk_tb_test_small_abort.svh"
 `OZK_TB_TEST("small_abort", test_small_abort())
 
+`include "ozk_tb_test_small_corners.svh"
+`OZK_TB_TEST("small_abort_phases", test_small_abort_phases())
+`OZK_TB_TEST("small_corners", test_small_corners())
+
 `include "ozk_tb_test_small_identify.svh"
 `OZK_TB_TEST("small_identify", test_small_identify())
 
@@ -155,5 +159,8 @@
 
 `include "ozk_tb_test_track_timeout.svh"
 `OZK_TB_TEST("track_timeout", test_track_timeout())
+
+`include "ozk_tb_test_verify_limits.svh"
+`OZK_TB_TEST("verify_limits", test_verify_limits())
 
 `endif
