@@ -165,7 +165,9 @@ replaces the held value. The held value is applied as soon as the job has
 ended (including any rollback), the trial is idle and no change is armed, so
 it is the final selection of the chain. A held enable that finds no committed
 bank when it is applied is dropped and ``ERR_NO_COMMITTED`` is logged with
-``PHASE_IDLE``.
+``PHASE_IDLE``. A held value is not applied in the clock of a configuration
+write to its chain, which empties both banks, so it is applied one clock
+later against the emptied banks.
 
 Job-side ports
 --------------

@@ -187,6 +187,7 @@ module ozk_bank_mgr
       logic apply;
       logic apply_value;
       logic from_hold;
+      logic config_here;
 
       sh = shadow[c];
       op_here = i_job_op != BANK_OP_NONE && i_job_op_chain == CHAIN_W'(c);
@@ -305,6 +306,9 @@ module ozk_bank_mgr
       // A held request is applied by one chain per clock and never beside a
       // rollback entry, so a refusal always finds the log port free.
       enable_here = i_enable_wr && i_enable_chain == CHAIN_W'(c);
+      // a held enable waits out a configuration write, because that write empties both banks in
+      // this clock
+      config_here = i_config_clear && i_config_chain == CHAIN_W'(c);
       apply = 1'b0;
       apply_value = 1'b0;
       from_hold = 1'b0;
@@ -317,7 +321,8 @@ module ozk_bank_mgr
           apply_value = i_enable_value;
           hold_valid_nxt[c] = 1'b0;
         end
-      end else if (hold_valid_r[c] && !hold_cond[c] && !log_nxt.valid && !hold_slot_taken) begin
+      end else if (hold_valid_r[c] && !hold_cond[c] && !log_nxt.valid && !hold_slot_taken &&
+                   !config_here) begin
         apply = 1'b1;
         apply_value = hold_enable_r[c];
         from_hold = 1'b1;
