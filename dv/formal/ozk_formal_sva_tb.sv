@@ -46,6 +46,46 @@ module ozk_formal_sva_tb;
       .i_limit(lim_limit)
   );
 
+  // bank swap
+  logic bank_tx_valid = 1'b0;
+  logic bank_tx_slot = 1'b0;
+  logic bank_play_valid = 1'b0;
+  logic bank_play_first = 1'b0;
+  logic bank_src_play = 1'b0;
+  logic bank_apb_lut_req = 1'b0;
+  logic [NODE_W-1:0] bank_apb_lut_node = '0;
+  logic bank_enable_wr = 1'b0;
+  logic bank_enable_value = 1'b0;
+  logic bank_discard_req = 1'b0;
+  logic bank_config_req = 1'b0;
+  logic bank_job_busy = 1'b0;
+  logic bank_job_bypass = 1'b0;
+  bank_op_e bank_job_op = BANK_OP_NONE;
+  logic bank_job_lut_req = 1'b0;
+  logic [NODE_W-1:0] bank_job_lut_node = '0;
+
+  ozk_bank_swap_formal u_bank_swap (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_tx_valid      (bank_tx_valid),
+      .i_tx_slot       (bank_tx_slot),
+      .i_play_valid    (bank_play_valid),
+      .i_play_first    (bank_play_first),
+      .i_src_play      (bank_src_play),
+      .i_strobe_timeout(sel_timeout),
+      .i_apb_lut_req   (bank_apb_lut_req),
+      .i_apb_lut_node  (bank_apb_lut_node),
+      .i_enable_wr     (bank_enable_wr),
+      .i_enable_value  (bank_enable_value),
+      .i_discard_req   (bank_discard_req),
+      .i_config_req    (bank_config_req),
+      .i_job_busy      (bank_job_busy),
+      .i_job_bypass    (bank_job_bypass),
+      .i_job_op        (bank_job_op),
+      .i_job_lut_req   (bank_job_lut_req),
+      .i_job_lut_node  (bank_job_lut_node)
+  );
+
   // capture controller
   localparam int SETTLE_W = 4;
   localparam int WATCHDOG_W = 32;
@@ -164,6 +204,9 @@ module ozk_formal_sva_tb;
   int unsigned dones = 0;
   int unsigned fails = 0;
   int unsigned orx_dropped_fails = 0;
+  int unsigned bank_writes = 0;
+  int unsigned bank_flips = 0;
+  int unsigned bank_discards = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -175,6 +218,9 @@ module ozk_formal_sva_tb;
       dones <= dones + 32'(u_capture.done);
       fails <= fails + 32'(u_capture.fail);
       orx_dropped_fails <= orx_dropped_fails + 32'(u_capture.fail && orx_mode == 1);
+      bank_writes <= bank_writes + 32'(u_bank_swap.lut_wr[0].valid);
+      bank_flips <= bank_flips + 32'(u_bank_swap.ack && u_bank_swap.live_sel != SEL_BYPASS);
+      bank_discards <= bank_discards + 32'(u_bank_swap.discard);
     end
   end
 
@@ -208,6 +254,23 @@ module ozk_formal_sva_tb;
     end else begin
       hold_count <= hold_count - 1;
     end
+
+    bank_tx_valid <= chance(90);
+    bank_tx_slot <= chance(strobe_percent);
+    bank_play_valid <= chance(90);
+    bank_play_first <= chance(strobe_percent);
+    if (chance(1)) bank_src_play <= !bank_src_play;
+    bank_apb_lut_req <= chance(5);
+    bank_apb_lut_node <= NODE_W'($urandom);
+    bank_enable_wr <= chance(1);
+    bank_enable_value <= chance(70);
+    bank_discard_req <= chance(10);
+    bank_config_req <= chance(1) && chance(5);
+    if (chance(2)) bank_job_busy <= !bank_job_busy;
+    if (chance(2)) bank_job_bypass <= chance(30);
+    bank_job_op <= chance(4) ? bank_op_e'(1 + random_below(8)) : BANK_OP_NONE;
+    bank_job_lut_req <= chance(30);
+    bank_job_lut_node <= NODE_W'($urandom);
 
     cap_start <= !u_capture.busy && chance(2);
     cap_abort <= chance(1) && chance(5);
@@ -243,16 +306,17 @@ module ozk_formal_sva_tb;
 
     if (cycle == CYCLES) begin
       if (acks == 0 || timeouts == 0 || arm_at_strobe == 0 || guard_hits == 0 || starts == 0
-          || dones == 0 || orx_dropped_fails == 0) begin
+          || dones == 0 || orx_dropped_fails == 0 || bank_writes == 0 || bank_flips == 0 || bank_discards == 0) begin
         $display(
-            "FAIL formal_sva: a property was never exercised (acks %0d, timeouts %0d, arm at strobe %0d, guard hits %0d, captures %0d, done %0d, fail with ORx dropped %0d)",
-            acks, timeouts, arm_at_strobe, guard_hits, starts, dones, orx_dropped_fails);
+            "FAIL formal_sva: a property was never exercised (acks %0d, timeouts %0d, arm at strobe %0d, guard hits %0d, captures %0d, done %0d, fail with ORx dropped %0d, LUT writes %0d, flips to a bank %0d, discards %0d)",
+            acks, timeouts, arm_at_strobe, guard_hits, starts, dones, orx_dropped_fails,
+            bank_writes, bank_flips, bank_discards);
         $fatal(1);
       end
       $display(
-          "formal_sva run: %0d clocks, acks %0d, timeouts %0d, arm at strobe %0d, guard hits %0d, limit changes %0d, captures %0d, done %0d, fail %0d, fail with ORx dropped %0d",
+          "formal_sva run: %0d clocks, acks %0d, timeouts %0d, arm at strobe %0d, guard hits %0d, limit changes %0d, captures %0d, done %0d, fail %0d, fail with ORx dropped %0d, LUT writes %0d, flips to a bank %0d, discards %0d",
           CYCLES, acks, timeouts, arm_at_strobe, guard_hits, limit_changes, starts, dones, fails,
-          orx_dropped_fails);
+          orx_dropped_fails, bank_writes, bank_flips, bank_discards);
       $finish;
     end
   end

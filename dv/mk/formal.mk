@@ -2,11 +2,19 @@
 
 SBY ?= sby
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 1200
+FORMAL_TIMEOUT ?= 600
 
-# proof folder and sby task, one entry each
-FORMAL_PROOFS := select_ctrl:kind peak_limiter:guard capture:bound
+# proof name, folder and sby task, one entry each
+FORMAL_PROOFS := select_ctrl:select_ctrl:kind \
+  bank_swap:bank_swap:steering \
+  peak_square_bound:peak_limiter:square_bound \
+  peak_clamp_factor:peak_limiter:clamp_factor \
+  peak_passed:peak_limiter:passed \
+  peak_clamped:peak_limiter:clamped \
+  capture:capture:bound \
+  capture_outcome:capture:outcome
 FORMAL_NAMES := $(foreach proof,$(FORMAL_PROOFS),$(word 1,$(subst :, ,$(proof))))
+FORMAL_DIRS := $(sort $(foreach proof,$(FORMAL_PROOFS),$(word 2,$(subst :, ,$(proof)))))
 
 TESTS += formal_sva
 
@@ -18,15 +26,16 @@ formal: $(FORMAL_NAMES:%=formal-%)
 # sby reads the file list relative to the repository root
 $(FORMAL_NAMES:%=formal-%): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
-	@task=$(word 2,$(subst :, ,$(filter $*:%,$(FORMAL_PROOFS)))); \
+	@folder=$(word 2,$(subst :, ,$(filter $*:%,$(FORMAL_PROOFS)))); \
+	task=$(word 3,$(subst :, ,$(filter $*:%,$(FORMAL_PROOFS)))); sby_file=dv/formal/$$folder/$$folder.sby; \
 	dir=$(FORMAL_BUILD)/$*; log=$(FORMAL_BUILD)/$*.log; start=$$(date +%s); \
-	test -f dv/formal/$*/$*.sby || { echo "formal $*: dv/formal/$*/$*.sby is missing"; exit 1; }; \
+	test -f $$sby_file || { echo "formal $*: $$sby_file is missing"; exit 1; }; \
 	command -v $(SBY) > /dev/null || { echo "formal $*: $(SBY) not found"; exit 1; }; \
-	timeout $(FORMAL_TIMEOUT) $(SBY) -f dv/formal/$*/$*.sby $$task -d $$dir > $$log 2>&1; rc=$$?; \
+	timeout $(FORMAL_TIMEOUT) $(SBY) -f $$sby_file $$task -d $$dir > $$log 2>&1; rc=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
 	if [ $$rc = 0 ] && grep -q "DONE (PASS, rc=0)" $$log; then \
-	  how=$$(grep -o "successful proof by k-induction\|engine_0 (abc pdr) returned pass" $$log | head -1); \
-	  depth=$$(sed -n 's/^depth *//p' dv/formal/$*/$*.sby | head -1); \
+	  how=$$(grep -o "successful proof by k-induction\|engine_0 (abc pdr) returned PASS" $$log | head -1); \
+	  depth=$$(sed -n "s/^\($$task: *\)\{0,1\}depth *//p" $$sby_file | head -1); \
 	  case "$$how" in \
 	    *k-induction*) echo "formal $*: PASS, unbounded (k-induction at depth $$depth), $$seconds s";; \
 	    *pdr*) echo "formal $*: PASS, unbounded (abc pdr), $$seconds s";; \
@@ -39,10 +48,10 @@ $(FORMAL_NAMES:%=formal-%): formal-%:
 	  echo "formal $*: FAIL ($${status:-no status}) after $$seconds s, log $$log"; exit 1; \
 	fi
 
-# the three wrappers in one build, driven by random stimulus on a fixed seed
+# the wrappers in one build, driven by random stimulus on a fixed seed
 FORMAL_SVA_BUILD := $(FORMAL_BUILD)/sva
 FORMAL_SVA_SOURCES := rtl/ozk_pkg.sv dv/formal/ozk_formal_sva_tb.sv
-FORMAL_SVA_DIRS := -y rtl $(addprefix -y dv/formal/,$(FORMAL_NAMES))
+FORMAL_SVA_DIRS := -y rtl $(addprefix -y dv/formal/,$(FORMAL_DIRS))
 
 $(FORMAL_SVA_BUILD)/Vtb: $(FORMAL_SVA_SOURCES) $(wildcard rtl/*.sv) $(wildcard dv/formal/*/*.sv)
 	@mkdir -p $(@D)

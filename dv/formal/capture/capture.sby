@@ -1,5 +1,6 @@
 [tasks]
 bound
+outcome
 
 [options]
 mode prove
@@ -9,7 +10,8 @@ depth 6
 smtbmc yices
 
 [script]
-read_slang -D FORMAL ozk_pkg.sv ozk_word_pack.sv ozk_obs_capture.sv ozk_obs_capture_formal.sv --top ozk_obs_capture_formal
+bound: read_slang -D FORMAL ozk_pkg.sv ozk_word_pack.sv ozk_obs_capture.sv ozk_obs_capture_formal.sv --top ozk_obs_capture_formal
+outcome: read_slang -D FORMAL -D ONE_OUTCOME ozk_pkg.sv ozk_word_pack.sv ozk_obs_capture.sv ozk_obs_capture_formal.sv --top ozk_obs_capture_formal
 prep -top ozk_obs_capture_formal
 
 [files]
