@@ -97,7 +97,7 @@ First review
    * - A limit write left one output pair checked against the old value
      - low
      - The limit in force is the one at the guard stage
-     - ``make test-top_peak_limit``, ``make test-identify_modes`` (limit lowered in traffic with DPD live and in playback, at the documented stages), ``make test-formal_sva``, peak-limit proof not closed
+     - ``make test-top_peak_limit``, ``make test-identify_modes`` (limit lowered in traffic with DPD live and in playback, at the documented stages), ``make test-formal_sva``, ``make formal-peak_limiter`` (limit at the guard stage)
    * - Pivot-ratio condition estimate runs about 700 times below the true
        condition number
      - low

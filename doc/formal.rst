@@ -1,43 +1,48 @@
 Formal proofs
 =============
 
-Three units are proved with SymbiYosys at small sizes: the selection
-controller, the peak limiter and the capture controller. Each proof has a
-folder in ``dv/formal`` with a property wrapper and an ``.sby`` file. The
-wrapper instantiates the unit unchanged, models the rule it checks from the
-specification and holds the properties. ``make formal`` runs every proof in
-``build/formal`` and fails on any proof that fails, errors, times out or
-stays undecided.
+SymbiYosys proves four parts of the block: the selection controller, bank-swap
+atomicity across the actuator and the bank manager, the peak limiter and the
+capture controller. Each part has a folder in ``dv/formal`` with a property
+wrapper and an ``.sby`` file. The wrapper instantiates the RTL unchanged,
+models the rule it checks from the specification and holds the properties.
+``make formal`` runs every proof in ``build/formal`` one after another, prints
+one line per proof with its depth and run time, and fails on any proof that
+fails, errors, stays undecided or runs past ``FORMAL_TIMEOUT`` (600 s per
+proof). ``make formal-<proof>`` runs one proof.
 
 Yosys reads the sources with ``read_slang`` and ``FORMAL`` defined. The
 properties are immediate assertions for the proofs and concurrent assertions
 for simulation, selected by ``ifdef FORMAL``. The first clock of every trace
-is in reset. Induction lemmas name controller registers by hierarchical
-reference. They are proved like the properties and only help the induction
-close.
+is in reset. Induction lemmas name RTL registers by hierarchical reference.
+They are proved like the properties and only help the induction close.
 
 Results
 -------
 
-Run times are wall-clock times on a shared 8-core machine.
+Every proof is unbounded. The run times below come from one ``make formal``
+run (903 s in all) on a shared 8-core machine whose load average stayed near
+30. Process time is the CPU time of the solvers, whose base case and
+induction run in parallel.
 
-============  ====================  ============================  ===============  ==========
-Proof         Unit                  Engine                        Depth            Result
-============  ====================  ============================  ===============  ==========
-select_ctrl   ``ozk_select_ctrl``   smtbmc bitwuzla, k-induction  unbounded, k=4   pass, 3 s
-capture       ``ozk_obs_capture``   smtbmc yices, k-induction     unbounded, k=6   pass, 3 s
-peak_limiter  ``ozk_peak_limiter``  smtbmc bitwuzla, k-induction  none             undecided
-============  ====================  ============================  ===============  ==========
+=================  ======================  ============================  =====  =================  ========  ============
+Proof              Unit                    Engine                        Depth  Size               Run time  Process time
+=================  ======================  ============================  =====  =================  ========  ============
+select_ctrl        ``ozk_select_ctrl``     smtbmc bitwuzla, k-induction  k=4    32-bit timeout     6 s       under 1 s
+bank_swap          ``ozk_actuator`` and    abc pdr                       none   1 chain,           74 s      14 s
+                   ``ozk_bank_mgr``                                             2 branches
+peak_square_bound  arithmetic lemma        smtbmc bitwuzla, k-induction  k=1    16-bit samples     421 s     141 s
+peak_clamp_factor  ``ozk_peak_limiter``    smtbmc bitwuzla, k-induction  k=4    16-bit samples     236 s     76 s
+peak_passed        ``ozk_peak_limiter``    smtbmc bitwuzla, k-induction  k=4    16-bit samples     42 s      8 s
+peak_clamped       ``ozk_peak_limiter``    smtbmc bitwuzla, k-induction  k=4    16-bit samples     112 s     28 s
+capture            ``ozk_obs_capture``     smtbmc yices, k-induction     k=6    1 chain,           6 s       1 s
+                                                                                32-bit watchdog
+capture_outcome    ``ozk_obs_capture``     smtbmc yices, k-induction     k=6    1 chain,           6 s       1 s
+                                                                                32-bit watchdog
+=================  ======================  ============================  =====  =================  ========  ============
 
-The peak limiter proof does not close. Its base case passes at depth 4 in
-about a minute, but the induction step did not finish in 25 minutes with
-bitwuzla or in about 20 minutes with yices, and ``abc pdr`` did not finish in 20
-minutes either. The hard part is the clamp case, where the solver must show
-that ``z_I^2 + z_Q^2 <= LIMg^2`` for components clamped to ``[-Q, Q]``.
-Bitwuzla proves each half of that argument on its own, ``2 Q^2 <= LIMg^2``
-for every 16-bit ``LIMg`` in 31 s and ``a^2 <= Q^2`` for ``|a| <= Q`` in
-77 s, but not the combined query in 5 minutes. ``make formal`` therefore
-fails on this proof, after its 20-minute limit, until it closes.
+Depth is the induction length of a k-induction proof. ``abc pdr`` needs none,
+because it builds its own inductive invariant.
 
 Selection controller
 --------------------
@@ -69,24 +74,118 @@ controller's elapsed count is one less than the model's clock count while a
 change with a timeout is pending. With them the proof closes at depth 4 for
 all 32-bit timeouts.
 
+Bank swap
+---------
+
+The wrapper connects one ``ozk_actuator`` and one ``ozk_bank_mgr`` with
+``CHAINS`` = 1, as ``ozk_dpd`` connects them. The actuator contains the
+selection controller and carries the tag of each pair down its pipeline. It
+is built with 2 branches so that the two branch reads can be compared, and
+with its shipped pipeline, because the drain count of the selection
+controller is derived from ``ACT_LATENCY`` (28 clocks). The datapath does not
+reach any property and Yosys removes it, so the proof holds the selection
+controller, the tag pipeline, the read-bank choice of each branch and the
+control state of the bank manager. The wrapper keeps its own copy of the tag
+of the pair in every stage, taken from the live selection at stage 1 and
+shifted to stage 28.
+
+The register block and the sequencer are not part of the proof. They are
+replaced by the checks they make before a request reaches the bank manager,
+because the bank manager takes APB stores as already checked. One APB write
+commits per clock.
+
+===========================  ==================================================================
+Request                      Passed to the bank manager when
+===========================  ==================================================================
+APB LUT write                ``store_err`` is ``ERR_NONE``
+``CH_CTRL`` write            the enable is not refused, and a set ``DISCARD`` bit finds
+                             ``store_err`` at ``ERR_NONE`` and no job running
+configuration write          ``config_open`` is set
+job bank operation           a job runs on the chain
+job LUT write                a job runs, owns the shadow bank and the shadow bank is open
+===========================  ==================================================================
+
+Everything else is free: valid bits, slot strobes and the playback source,
+the strobe timeout (any 32-bit value, changing in any clock), DPD enable
+values, the start and end of jobs, bypass requests and every bank operation.
+The theta windows are tied off, because their writes change the bank state
+in the same way as LUT writes and carry no selection.
+
+=================  ==========================================================================
+Property           Statement
+=================  ==========================================================================
+write_idle_bank    a LUT write from the bank manager never names the bank of the live
+                   selection or of the pair in any stage from 2 to 28
+tag_carried        the actuator's tag in stages 2 to 19 is the tag the pair took at stage 1
+read_own_tag       both branches read the bank named by the tag of the pair in the read
+                   stage (stage 10)
+bypass_own_tag     the bypass choice at stage 19 follows the pair's own tag
+live_committed     the live selection of the bank manager is bypass or a committed bank
+=================  ==========================================================================
+
+Together these give the invariant of the requirements. Every LUT read of a
+pair happens in one stage with that pair's tag, the bypass choice uses the
+same tag, and no write reaches the bank while the pair is in flight, so no
+output pair mixes two banks, a bank with bypass, or two versions of one
+bank. No lemmas are needed, because ``abc pdr`` finds the invariant
+itself.
+
+The withdraw of an armed change on ABORT and a registered LUT write at the
+bank manager output are not in the RTL that was proved.
+
 Peak limiter
 ------------
 
-The wrapper keeps the limit and valid history of the last 8 clocks. ``LIMg``
-is the limit presented 5 clocks after the pair entered, which is 3 clocks
-before the pair leaves. The pair, the valid bit and the limit are free in
-every clock.
+The limit is proved on the unit at its full 16-bit sample width and for every
+16-bit limit. ``LIMg`` is the limit presented 5 clocks after the pair
+entered, which is 3 clocks before the pair leaves. The valid bit and the
+limit are free in every clock.
 
-=====================  ==================================================================
-Property               Statement
-=====================  ==================================================================
-within_limit_0, _1     a valid output sample of lane 0 or 1 has ``I^2 + Q^2 <= LIMg^2``
-valid_latency          ``o_valid`` equals the input valid of 8 clocks before
-zero_when_invalid      an invalid output pair is zero and has no guard pulse
-=====================  ==================================================================
+The property concerns only the guard stage, because the guard compares the
+exact power with ``LIMg^2``, so the rounding of the scale upstream does not
+matter. The register that feeds the guard (``z5_r``, the scaled pair) is
+therefore cut and driven free in every clock, which removes the scale path
+from the model and covers any pair that can reach the guard. A pair the
+guard passes leaves unchanged, and the wrapper checks it through the squares
+it took of the guard input, carried with the pair to the output. Squaring the
+output again would make the solver match two multipliers of different
+clocks. A pair the guard clamps has both parts within ``[-Q, Q]``, with ``Q``
+the clamp bound derived from ``LIMg``, so its power is at most
+``2 Q^2 <= LIMg^2``. One induction over the whole argument did not finish in
+20 minutes, so it is split into four proofs. The first two are lemmas that
+the last two assume, and neither lemma depends on them.
+
+=================  ==================================================================
+Proof              Statement
+=================  ==================================================================
+peak_square_bound  for every 16-bit sample ``a`` and 16-bit bound ``Q`` with
+                   ``-Q <= a <= Q``, ``a^2 <= Q^2``, on free inputs
+peak_clamp_factor  for a valid output pair, ``2 Q^2 <= LIMg^2``, where ``Q`` is the
+                   bound the guard derived from ``LIMg``
+peak_passed        the properties of passed pairs below
+peak_clamped       the properties of clamped pairs below
+=================  ==================================================================
+
+The proofs on the wrapper assume the square bound for the four output parts
+and, except ``peak_clamp_factor`` itself, the clamp factor for valid pairs. The limit property of a lane is the conjunction of its passed and its
+clamped half.
+
+========================  ==================================================================
+Property                  Statement
+========================  ==================================================================
+pass_within_limit_0, _1   a valid output sample of lane 0 or 1 that the guard passed equals
+                          the guard input and has ``I^2 + Q^2 <= LIMg^2``
+clamp_within_limit_0, _1  a valid output sample that the guard clamped has
+                          ``I^2 + Q^2 <= LIMg^2``
+clamp_box_0, _1           a clamped output sample has both parts within ``[-Q, Q]``
+guard_decision_0, _1      the guard clamps a pair exactly when its power exceeds ``LIMg^2``
+valid_latency             ``o_valid`` equals the input valid of 8 clocks before
+zero_when_invalid         an invalid output pair is zero and has no guard pulse
+========================  ==================================================================
 
 The squares are taken at 32 bits and summed at 33, which is exact for 16-bit
-samples. A lemma equates the valid pipeline of the unit with the wrapper's.
+samples. A lemma of ``peak_passed`` equates the valid pipeline of the unit
+with the wrapper's.
 
 Capture controller
 ------------------
@@ -103,6 +202,8 @@ Property                Statement
 ======================  =================================================================
 done_or_fail_in_bound   an open capture raises ``o_cap_done`` or ``o_cap_fail`` no later
                         than ``CAP_WATCHDOG + 2`` clocks after its start clock
+one_outcome             a capture never raises ``o_cap_done`` and ``o_cap_fail`` in the
+                        same clock (proof ``capture_outcome``)
 ======================  =================================================================
 
 The lemmas state that the state encoding is legal, that an active state
@@ -113,40 +214,35 @@ watchdog in an active state.
 Assertions in simulation
 ------------------------
 
-``make test-formal_sva`` builds the three wrappers with Verilator in one
+``make test-formal_sva`` builds the four wrappers with Verilator in one
 testbench (``dv/formal/ozk_formal_sva_tb.sv``) and drives 2,000,000 clocks of
 random stimulus from seed 7, with a reset every 20,000 clocks. Each segment
 draws its own strobe rate, timeout, limit hold time and ORx pattern (always
 valid, dropped for the whole segment, or random gaps). The capture memory is
-modelled by its slot schedule. The test fails if any assertion fires, in the
-wrappers or in the units, or if a property is never exercised.
+modelled by its slot schedule, and the bank-swap wrapper applies the same
+register-block and sequencer checks as in its proof. Every property and lemma
+of the proofs is a concurrent assertion there, together with the RTL's own
+assertions. The test fails if any assertion fires, in the wrappers or in the
+units, or if a property is never exercised. It fails at present on an
+assertion of the capture controller (``a_write_not_overrun``), which is listed
+in the known issues.
 
-Two properties are checked only in simulation:
-
-* ``guard_idle_when_steady``: a pair whose limit is the same at the limiter
-  input and at the guard never raises ``o_guard_hit``,
-* ``one_outcome``: a capture never raises ``o_cap_done`` and ``o_cap_fail``
-  in the same clock.
-
-The second one fails. A reference capture (N = 1,024, tap valid on most
-clocks) started with ``CAP_WATCHDOG`` = 514 ends on the clock the watchdog
-expires, and both pulses are raised together 516 clocks after the start
-clock. The completion branch and the watchdog branch of the controller are
-not exclusive, so the same happens to an averaged or live capture whose last
-decision falls on that clock. The test stays in the suite until this is
-fixed.
+One property is checked only in simulation. A pair whose limit is the same
+at the limiter input and at the guard never raises ``o_guard_hit``
+(``guard_idle_when_steady``).
 
 Not proved
 ----------
 
-* The peak limit, as stated above.
-* That the tag travels with the pair through ``ozk_actuator``. Only the
-  selection controller is proved, and the tag pipeline, the LUT bank read and
-  the bypass choice are covered by the actuator testbench.
+* The withdraw of an armed change and the registered LUT write, as stated
+  above.
+* The register block and the sequencer. The bank-swap wrapper copies their
+  checks from ``ozk_regs``, ``ozk_regs_chain`` and the bank manager's own
+  assertions on the job ports, and no proof shows that they make them.
+* Bank-swap atomicity with more than one chain.
 * The guard staying idle under a steady limit, which is checked in
   simulation only.
 * The capture contents, repetition decisions and memory protocol. The
   capture proof covers only the completion bound.
-* The concurrent assertions inside the RTL. ``read_slang`` drops assertions
-  with implications without a warning, so only the wrapper properties are
-  proved.
+* The concurrent assertions inside the RTL. ``read_slang`` drops them without
+  a warning, so only the wrapper properties are proved.

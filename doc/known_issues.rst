@@ -35,6 +35,15 @@ Features not yet built
        every four clocks. A further cut needs a second REF read slot during
        the alignment or a wider search. The whole identification stays
        within the specification's 800,000 clocks (``identify_clocks``).
+   * - ``formal_sva``
+     - An ORx word completed two clocks after an averaged capture failed. It
+       passed through the add pipeline and was written to OBS after that
+       capture had ended, and the first REF word of a reference capture
+       started in the meantime met the pending write, so
+       ``a_write_not_overrun`` of ``ozk_obs_capture`` fired (clock 223,307 of
+       seed 7). The stimulus reached this case once the bank-swap wrapper
+       was added to the same run, which changed the random stream. The
+       capture RTL is not changed yet.
 
 Checks that fail or do not run
 ------------------------------
@@ -45,15 +54,10 @@ Checks that fail or do not run
 
    * - Check
      - Reason and state
-   * - ``make formal``, peak-limit proof
-     - The induction step of ``formal-peak_limiter`` did not finish within
-       1,200 s with bitwuzla, yices or abc pdr. Its base case passes at depth
-       4. The same property holds in ``make test-formal_sva`` over 2,000,000
-       random clocks. ``.ci/run`` runs ``make formal``, so CI fails while
-       this proof does not close.
    * - Peak-limit property through yosys
-     - Yosys ``read_slang`` drops the RTL's own concurrent assertions that use
-       ``|->``, so the proofs check only the properties in the formal wrappers.
+     - Yosys ``read_slang`` drops the RTL's own concurrent assertions, with or
+       without ``|->``, so the proofs check only the properties in the formal
+       wrappers.
    * - Size of the flip-flop LUTs and the correlator
      - In one actuator, LUT storage and its read multiplexers are 47 % of the
        cells and the complex multipliers 37 %. A correlator of 64 lanes is
