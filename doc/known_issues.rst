@@ -54,7 +54,7 @@ Checks that fail or do not run
 
    * - Check
      - Reason and state
-   * - Peak-limit property through yosys
+   * - RTL assertions in the proofs
      - Yosys ``read_slang`` drops the RTL's own concurrent assertions, with or
        without ``|->``, so the proofs check only the properties in the formal
        wrappers.
