@@ -21,23 +21,24 @@ Results
 -------
 
 Every proof is unbounded. The run times below come from one ``make formal``
-run (903 s in all) on a shared 8-core machine whose load average stayed near
-30. Process time is the CPU time of the solvers, whose base case and
-induction run in parallel.
+run (297 s in all) on a shared 8-core machine whose load average was between
+23 and 28. An earlier run of the same proofs at a load average near 30 took
+903 s, with ``peak_square_bound`` at 421 s. Process time is the CPU time of
+the solvers, whose base case and induction run in parallel.
 
 =================  ======================  ============================  =====  =================  ========  ============
 Proof              Unit                    Engine                        Depth  Size               Run time  Process time
 =================  ======================  ============================  =====  =================  ========  ============
-select_ctrl        ``ozk_select_ctrl``     smtbmc bitwuzla, k-induction  k=4    32-bit timeout     6 s       under 1 s
-bank_swap          ``ozk_actuator`` and    abc pdr                       none   1 chain,           74 s      14 s
+select_ctrl        ``ozk_select_ctrl``     smtbmc bitwuzla, k-induction  k=4    32-bit timeout     2 s       under 1 s
+bank_swap          ``ozk_actuator`` and    abc pdr                       none   1 chain,           35 s      13 s
                    ``ozk_bank_mgr``                                             2 branches
-peak_square_bound  arithmetic lemma        smtbmc bitwuzla, k-induction  k=1    16-bit samples     421 s     141 s
-peak_clamp_factor  ``ozk_peak_limiter``    smtbmc bitwuzla, k-induction  k=4    16-bit samples     236 s     76 s
-peak_passed        ``ozk_peak_limiter``    smtbmc bitwuzla, k-induction  k=4    16-bit samples     42 s      8 s
-peak_clamped       ``ozk_peak_limiter``    smtbmc bitwuzla, k-induction  k=4    16-bit samples     112 s     28 s
-capture            ``ozk_obs_capture``     smtbmc yices, k-induction     k=6    1 chain,           6 s       1 s
+peak_square_bound  arithmetic lemma        smtbmc bitwuzla, k-induction  k=1    16-bit samples     178 s     134 s
+peak_clamp_factor  ``ozk_peak_limiter``    smtbmc bitwuzla, k-induction  k=4    16-bit samples     49 s      66 s
+peak_passed        ``ozk_peak_limiter``    smtbmc bitwuzla, k-induction  k=4    16-bit samples     7 s       6 s
+peak_clamped       ``ozk_peak_limiter``    smtbmc bitwuzla, k-induction  k=4    16-bit samples     22 s      22 s
+capture            ``ozk_obs_capture``     smtbmc yices, k-induction     k=6    1 chain,           2 s       1 s
                                                                                 32-bit watchdog
-capture_outcome    ``ozk_obs_capture``     smtbmc yices, k-induction     k=6    1 chain,           6 s       1 s
+capture_outcome    ``ozk_obs_capture``     smtbmc yices, k-induction     k=6    1 chain,           2 s       1 s
                                                                                 32-bit watchdog
 =================  ======================  ============================  =====  =================  ========  ============
 
