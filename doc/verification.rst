@@ -1744,10 +1744,10 @@ CI step                     Run time
                             1,250 to 1,500 s expected with coverage.
 ``make elab``               37 s, from the last full CI run
 ``make coverage``           18 s on the data above
-``make formal``             not run here. It runs in the background beside
-                            ``make test``. Each proof is limited to 1,200 s,
-                            and the peak-limiter proof reached that limit when
-                            it was last run.
+``make formal``             297 s for its 8 proofs on a loaded machine (see
+                            Formal proofs, Results). It runs in the background
+                            beside ``make test``. Each proof is limited to
+                            600 s.
 ``make mutants``            1,230 s in the last full CI run. Mutant runs are
                             now built without coverage.
 ==========================  ==================================================
