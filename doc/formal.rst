@@ -224,9 +224,7 @@ modelled by its slot schedule, and the bank-swap wrapper applies the same
 register-block and sequencer checks as in its proof. Every property and lemma
 of the proofs is a concurrent assertion there, together with the RTL's own
 assertions. The test fails if any assertion fires, in the wrappers or in the
-units, or if a property is never exercised. It fails at present on an
-assertion of the capture controller (``a_write_not_overrun``), which is listed
-in the known issues.
+units, or if a property is never exercised.
 
 One property is checked only in simulation. A pair whose limit is the same
 at the limiter input and at the guard never raises ``o_guard_hit``

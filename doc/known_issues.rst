@@ -35,15 +35,6 @@ Features not yet built
        every four clocks. A further cut needs a second REF read slot during
        the alignment or a wider search. The whole identification stays
        within the specification's 800,000 clocks (``identify_clocks``).
-   * - ``formal_sva``
-     - An ORx word completed two clocks after an averaged capture failed. It
-       passed through the add pipeline and was written to OBS after that
-       capture had ended, and the first REF word of a reference capture
-       started in the meantime met the pending write, so
-       ``a_write_not_overrun`` of ``ozk_obs_capture`` fired (clock 223,307 of
-       seed 7). The stimulus reached this case once the bank-swap wrapper
-       was added to the same run, which changed the random stream. The
-       capture RTL is not changed yet.
 
 Checks that fail or do not run
 ------------------------------
@@ -240,6 +231,15 @@ Weaknesses
      - The timing of the full build lists 670 endpoints that no path
        reaches. The ones traced are driven by output bits that their source
        unit ties to a constant. The rest have not been traced one by one.
+   * - OBS write after a failed capture
+     - In ``make test-formal_sva``, built without coverage, an ORx word
+       completed two clocks after an averaged capture failed. It passed
+       through the add pipeline and was written to OBS after that capture had
+       ended, and the first REF word of a reference capture started in the
+       meantime met the pending write, so ``a_write_not_overrun`` of
+       ``ozk_obs_capture`` fired (clock 223,307 of seed 7). The build with
+       coverage draws a different random stream and passes. No test aims at
+       this case, and the capture RTL is not changed.
    * - Correlator timed in parts
      - The correlator is timed with a model of its tile, and the tile with
        the model of the wide lane in all 64 lanes. The narrow lane shape is
