@@ -45,15 +45,10 @@ Checks that fail or do not run
 
    * - Check
      - Reason and state
-   * - ``make formal``, peak-limit proof
-     - The induction step of ``formal-peak_limiter`` did not finish within
-       1,200 s with bitwuzla, yices or abc pdr. Its base case passes at depth
-       4. The same property holds in ``make test-formal_sva`` over 2,000,000
-       random clocks. ``.ci/run`` runs ``make formal``, so CI fails while
-       this proof does not close.
-   * - Peak-limit property through yosys
-     - Yosys ``read_slang`` drops the RTL's own concurrent assertions that use
-       ``|->``, so the proofs check only the properties in the formal wrappers.
+   * - RTL assertions in the proofs
+     - Yosys ``read_slang`` drops the RTL's own concurrent assertions, with or
+       without ``|->``, so the proofs check only the properties in the formal
+       wrappers.
    * - Size of the flip-flop LUTs and the correlator
      - In one actuator, LUT storage and its read multiplexers are 47 % of the
        cells and the complex multipliers 37 %. A correlator of 64 lanes is
@@ -241,6 +236,15 @@ Weaknesses
      - The timing of the full build lists 670 endpoints that no path
        reaches. The ones traced are driven by output bits that their source
        unit ties to a constant. The rest have not been traced one by one.
+   * - OBS write after a failed capture
+     - In ``make test-formal_sva``, built without coverage, an ORx word
+       completed two clocks after an averaged capture failed. It passed
+       through the add pipeline and was written to OBS after that capture had
+       ended, and the first REF word of a reference capture started in the
+       meantime met the pending write, so ``a_write_not_overrun`` of
+       ``ozk_obs_capture`` fired (clock 223,307 of seed 7). The build with
+       coverage draws a different random stream and passes. No test aims at
+       this case, and the capture RTL is not changed.
    * - Correlator timed in parts
      - The correlator is timed with a model of its tile, and the tile with
        the model of the wide lane in all 64 lanes. The narrow lane shape is
