@@ -34,7 +34,7 @@ TESTS :=
 TEST_FIRST :=
 include $(sort $(wildcard dv/mk/*.mk))
 
-.PHONY: all lint lint-format test elab synth synth-model synth-units synth-macro pnr flow-setup mutants model clean \
+.PHONY: all lint lint-format test elab synth synth-model synth-units synth-macro pnr pnr-report flow-setup mutants model clean \
   $(SHIPPED:%=lint-%) $(SHIPPED:%=elab-%)
 
 all: lint test elab
@@ -154,9 +154,9 @@ endif
 
 # the reset is left untimed before placement, see syn/constraint.sdc
 synth: flow-setup
-	@for unit in $(MODEL_UNITS); do \
-	  test -f $(MODEL_DIR)/$${unit}_WC.lib || { \
-	    echo "synth $(SYNTH_DESIGN): no timing model of $$unit in $(MODEL_DIR)"; exit 1; }; \
+	@for model in $(foreach unit,$(MODEL_UNITS),$(unit)_WC $(unit)_BC); do \
+	  test -f $(MODEL_DIR)/$$model.lib || { \
+	    echo "synth $(SYNTH_DESIGN): no timing model $$model in $(MODEL_DIR)"; exit 1; }; \
 	done
 	@set -o pipefail; export OZK_RESET_UNTIMED=1; \
 	{ $(flow_vars) && $(FLOW_MAKE) clean_synth && $(synth_steps) \
@@ -199,6 +199,13 @@ synth-macro:
 pnr: flow-setup
 	@$(FLOW_MAKE) clean_all finish > $(FLOW_DIR)/pnr.log 2>&1 \
 	  || { echo "pnr $(SYNTH_DESIGN): flow failed, log $(FLOW_DIR)/pnr.log"; exit 1; }
+	@$(PYTHON) scripts/flow_report.py --stage finish $(FLOW_DIR)
+
+# Writes the final report of a finished layout again and checks it, for
+# instance after a change to syn/finish.tcl. Nothing before it is rerun.
+pnr-report: flow-setup
+	@$(FLOW_MAKE) do-6_report > $(FLOW_DIR)/pnr_report.log 2>&1 \
+	  || { echo "pnr-report $(SYNTH_DESIGN): flow failed, log $(FLOW_DIR)/pnr_report.log"; exit 1; }
 	@$(PYTHON) scripts/flow_report.py --stage finish $(FLOW_DIR)
 
 # mutants of joined units, each applied to a copy of the repository

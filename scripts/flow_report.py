@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Reads the stock flow's reports for one design and checks cell count and slack."""
+"""Reads the stock flow's reports for one design and checks cell count, slack and routing."""
 import argparse
 import glob
 import json
@@ -109,6 +109,7 @@ def path_ends(table, path, title):
 parser = argparse.ArgumentParser()
 parser.add_argument("--stage", choices=["synth", "finish"], required=True)
 parser.add_argument("--slow-corner", default="WC")
+parser.add_argument("--corners", default="WC BC", help="corners that the finish report must hold")
 parser.add_argument("--models", help="folder of the unit timing models and summaries")
 parser.add_argument("--name", help="design name of the summary written to --models")
 parser.add_argument("--units", default="", help="units whose models stand for black boxes")
@@ -135,22 +136,61 @@ if args.stage == "synth":
                    "worst setup slack")
     setup = path_slack(table, report, "report_checks -path_delay max", args.slow_corner)
     start, end = path_ends(table, report, "report_checks -path_delay max")
-    print(f"synth: {cells} cells, worst setup slack {worst:.1f} ps "
-          f"(critical path {setup:.1f} ps at {args.slow_corner}, {start} to {end})")
-    sys.exit(1 if worst < 0 or setup < 0 else 0)
+    line = (f"synth: {cells} cells, worst setup slack {worst:.1f} ps "
+            f"(critical path {setup:.1f} ps at {args.slow_corner}, {start} to {end})")
+    hold = 0.0
+    if args.units.split():
+        # a design timed against unit models also checks hold at the fast corner
+        hold = number(r"^hold (-?\d+\.\d+) ps$", section(table, report, "BC worst hold slack"),
+                      "worst hold slack at BC")
+        path = path_slack(table, report, "BC report_checks -path_delay min", "BC")
+        if abs(path - hold) > 0.1:
+            fail(f"worst hold path at BC ({path:.1f} ps) is not the worst slack ({hold:.1f} ps)")
+        start, end = path_ends(table, report, "BC report_checks -path_delay min")
+        line += f", worst hold slack {hold:.1f} ps at BC ({start} to {end})"
+    print(line)
+    sys.exit(1 if min(worst, setup, hold) < 0 else 0)
 
 report = only_file(args.work, "reports/*/*/*/6_finish.rpt")
 table = sections(report)
 worst = number(r"worst slack max (-?\d+\.\d+)", section(table, report, "report_worst_slack"),
                "worst setup slack")
-setup = path_slack(table, report, "report_checks -path_delay max", args.slow_corner)
-
-# the worst hold path may sit at either corner
-hold = path_slack(table, report, "report_checks -path_delay min", None)
 hold_count = number(r"hold violation count (\d+)", section(table, report, "hold_violation_count"),
                     "hold violation count")
+
+# worst slack per corner, from syn/finish.tcl
+corners = only_file(args.work, "reports/*/*/*/6_corners.rpt")
+table = sections(corners)
+slacks = {}
+for corner in args.corners.split():
+    body = section(table, corners, f"{corner} worst slack")
+    for line in body.strip().splitlines():
+        match = re.fullmatch(r"(setup|hold) (-?\d+\.\d+) ps", line.strip())
+        if not match:
+            fail(f"cannot read '{line}' in '{corner} worst slack' of {corners}")
+        slacks[corner, match.group(1)] = float(match.group(2))
+    for check, delay in (("setup", "max"), ("hold", "min")):
+        if (corner, check) not in slacks:
+            fail(f"no {check} slack at {corner} in {corners}")
+        path = path_slack(table, corners, f"{corner} report_checks -path_delay {delay}", corner)
+        if abs(path - slacks[corner, check]) > 0.1:
+            fail(f"worst {check} path at {corner} ({path:.1f} ps) is not the worst slack "
+                 f"({slacks[corner, check]:.1f} ps)")
+unrouted = number(r"^unrouted nets (\d+)$", section(table, corners, "unrouted nets"),
+                  "unrouted net count")
+
+# the detailed router's last iteration and its DRC report must agree
+route_log = only_file(args.work, "logs/*/*/*/5_2_route.log")
+passes = re.findall(r"Number of violations = (\d+)\.", open(route_log).read())
+if not passes:
+    fail(f"no violation count in {route_log}")
 drc = only_file(args.work, "reports/*/*/*/5_route_drc.rpt")
 violations = len(re.findall(r"^violation type", open(drc).read(), flags=re.M))
-print(f"finish: {cells} cells after synthesis, worst setup slack {worst:.1f} ps, "
-      f"worst hold slack {hold:.1f} ps, {violations} router DRC violations")
-sys.exit(1 if min(worst, setup, hold) < 0 or hold_count or violations else 0)
+if violations != int(passes[-1]):
+    fail(f"{drc} lists {violations} violations, {route_log} ends with {passes[-1]}")
+
+figures = ", ".join(f"{check} {slacks[corner, check]:.1f} ps at {corner}"
+                    for check in ("setup", "hold") for corner in args.corners.split())
+print(f"finish: {cells} cells after synthesis, worst {figures}, {unrouted} unrouted nets, "
+      f"{violations} router DRC violations")
+sys.exit(1 if min(worst, *slacks.values()) < 0 or hold_count or unrouted or violations else 0)

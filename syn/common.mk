@@ -28,6 +28,9 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# worst slack per corner and unrouted nets, read by scripts/flow_report.py
+export POST_FINAL_REPORT_TCL = $(OZK_ROOT)/syn/finish.tcl
+
 # floorplan
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY = 0.55

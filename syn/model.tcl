@@ -1,17 +1,15 @@
 source [file join [file dirname [info script]] sta_load.tcl]
 
-# Only the slow corner is modelled, for setup. The models leave out the port
-# delays of the constraint, so a parent design charges its own on each path.
+# A parent design reads the slow model (WC) for setup and the fast model (BC)
+# for hold. The models leave out the port delays of the constraint, so a
+# parent design charges its own on each path.
 set name $::env(DESIGN_NAME)
-set library ${name}_WC
-set path $::env(OZK_MODEL_DIR)/$::env(OZK_MODEL_NAME)_WC.lib
-sta::set_cmd_scene [sta::find_scene WC]
 
 proc scalar {group value} {
   return "$group\(scalar) { values(\"[format %.3f $value]\"); }"
 }
 
-proc write_port_model {name library path} {
+proc write_port_model {name library path corner} {
   set period [get_property [get_clocks core_clock] period]
   set buses {}
   foreach port [get_ports *] {
@@ -26,7 +24,11 @@ proc write_port_model {name library path} {
     if {![dict exists $buses $bus]} {
       dict set buses $bus [list [get_property $port direction] {}]
     }
+    # The port slack properties are the worst over both corners, which errs
+    # on the safe side. Both models must carry the same arcs, because OpenSTA
+    # drops an arc of the second corner that the first one lacks.
     set slack [get_property $port slack_max]
+    set hold_slack [get_property $port slack_min]
     set lines {}
     if {[get_property $port direction] eq "input"} {
       set cap [expr {[[get_nets $full] pin_capacitance [sta::cmd_scene] max] * 1e15}]
@@ -37,11 +39,23 @@ proc write_port_model {name library path} {
         lappend lines "timing() { related_pin : \"i_clk\"; timing_type : setup_rising;" \
           "  [scalar rise_constraint $setup] [scalar fall_constraint $setup] }"
       }
+      if {$cap > 0 && [string is double -strict $hold_slack] && $hold_slack < $period} {
+        set hold [expr {$::input_min - $hold_slack}]
+        lappend lines "timing() { related_pin : \"i_clk\"; timing_type : hold_rising;" \
+          "  [scalar rise_constraint $hold] [scalar fall_constraint $hold] }"
+      }
     } else {
       lappend lines "direction : output;"
-      if {[string is double -strict $slack] && $slack < $period} {
-        set delay [expr {$period - $::output_max - $slack}]
-        set slew [get_property $port slew_max]
+      if {[string is double -strict $slack] && $slack < $period
+          && [string is double -strict $hold_slack]} {
+        # the slow model gives the latest output, the fast one the earliest
+        if {$corner eq "WC"} {
+          set delay [expr {$period - $::output_max - $slack}]
+          set slew [get_property $port slew_max]
+        } else {
+          set delay [expr {$hold_slack - $::output_min}]
+          set slew [get_property $port slew_min]
+        }
         lappend lines "timing() { related_pin : \"i_clk\"; timing_type : rising_edge;" \
           "  [scalar cell_rise $delay] [scalar cell_fall $delay]" \
           "  [scalar rise_transition $slew] [scalar fall_transition $slew] }"
@@ -101,10 +115,15 @@ proc write_port_model {name library path} {
 # on the large units, so a design bounded by registers is modelled from the
 # slack of each port bit instead, found in one timing update.
 set through [find_timing_paths -from [all_inputs -no_clocks] -to [all_outputs] -path_delay max]
-if {[llength $through] > 0} {
-  puts "model: extracted, paths from inputs to outputs"
-  write_timing_model -scene WC -library_name $library $path
-} else {
-  puts "model: from port slacks, no path from an input to an output"
-  write_port_model $name $library $path
+foreach corner {WC BC} {
+  sta::set_cmd_scene [sta::find_scene $corner]
+  set library ${name}_$corner
+  set path $::env(OZK_MODEL_DIR)/$::env(OZK_MODEL_NAME)_$corner.lib
+  if {[llength $through] > 0} {
+    puts "model $corner: extracted, paths from inputs to outputs"
+    write_timing_model -scene $corner -library_name $library $path
+  } else {
+    puts "model $corner: from port slacks, no path from an input to an output"
+    write_port_model $name $library $path $corner
+  }
 }

@@ -23,6 +23,14 @@ report_checks -path_delay max -scenes WC -fields {slew cap input net fanout} -fo
 section "report_checks -path_delay min"
 report_checks -path_delay min -fields {slew cap input net fanout} -format full_clock_expanded \
   >> $report
+# Hold across a unit boundary is timed at the fast corner only, where the
+# unit models carry their hold arcs.
+section "BC worst hold slack"
+set file [open $report a]
+puts $file "hold [format %.1f [expr {[sta::worst_slack_scene [sta::find_scene BC] min] * 1e12}]] ps"
+close $file
+section "BC report_checks -path_delay min"
+report_checks -path_delay min -scenes BC -format full_clock_expanded >> $report
 section check_setup
 check_setup -verbose -unconstrained_endpoints >> $report
 
@@ -40,5 +48,7 @@ if {[llength $::env(OZK_MODELS)] > 0} {
     set outputs [get_pins -of_objects $cell -filter "direction == output"]
     report_checks -path_delay max -to $inputs -format summary >> $report
     report_checks -path_delay max -through $outputs -format summary >> $report
+    report_checks -path_delay min -scenes BC -to $inputs -format summary >> $report
+    report_checks -path_delay min -scenes BC -through $outputs -format summary >> $report
   }
 }

@@ -4,10 +4,9 @@ foreach corner {WC BC} {
     read_liberty -corner $corner $lib
   }
 
-  # Unit models are made for the slow corner only and stand in at both
-  # corners, so hold across a unit boundary is not checked.
+  # setup is read at WC and hold at BC
   foreach unit $::env(OZK_MODELS) {
-    read_liberty -corner $corner $::env(OZK_MODEL_DIR)/${unit}_WC.lib
+    read_liberty -corner $corner $::env(OZK_MODEL_DIR)/${unit}_$corner.lib
   }
 }
 

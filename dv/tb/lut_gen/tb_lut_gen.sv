@@ -145,6 +145,11 @@ module tb_lut_gen;
     start = 1'b0;
     clear = 1'b1;
     repeat (4) @(negedge clk);
+    if ($isunknown({busy, done, rd_req, lut_wr.valid, sat_count})) begin
+      $display("  control outputs unknown in reset: busy %b done %b rd_req %b wr %b sat %h", busy,
+               done, rd_req, lut_wr.valid, sat_count);
+      errors++;
+    end
     rst_n = 1'b1;
     for (int number = 0; number < `LUT_CASES; number++) run_case(number);
 
