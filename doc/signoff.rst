@@ -35,7 +35,8 @@ change: ``lint``, ``test``, ``elab`` and ``mutants``. The targets ``synth`` and
      - no
    * - ``make pnr``
      - OpenROAD flow scripts, ASAP7
-     - negative setup or hold slack, or a router DRC violation
+     - a missing report or section, negative setup or hold slack at either
+       corner, an unrouted net or a router DRC violation
      - no
 
 Both shipped builds are checked by ``lint`` and ``elab``. Each build has its
@@ -208,26 +209,34 @@ report, and ``scripts/flow_report.py`` reads the cell count from
 The critical path must be timed at the slow corner (``WC``). The target
 fails if a report or section is missing or the slack is negative.
 
-After timing, ``syn/model.tcl`` writes a timing model of the design to
-``$FLOW_WORK/models/<design>_WC.lib``, a Liberty cell named after the top
-module, for the slow corner. A design with a path from an input to an output
-gets the model extracted by OpenSTA (``write_timing_model``). That command
-runs one search per input bit, which takes hours on the large units, so a
-design whose ports all start or end at registers is modelled from the setup
-slack of each port bit instead. Each input then carries a setup arc to
-``i_clk`` and each output a clock-to-output arc. The arcs leave out the port
-delays of the constraint, so a parent design charges its own. The arcs of a
-port-slack model are scalars, so they do not grow with the input slew or the
-output load that the parent applies. On the LUT generator the two kinds of
-model agree within 16 ps for setup, because the port-slack model takes the
-larger of the rise and fall values, and within 4 ps for clock-to-output at
-the smallest load. ``scripts/flow_report.py`` writes a summary next to the
-model with the cell, flip-flop and RAM macro counts.
+After timing, ``syn/model.tcl`` writes two timing models of the design,
+``$FLOW_WORK/models/<design>_WC.lib`` for the slow corner and
+``<design>_BC.lib`` for the fast corner. Each is a Liberty cell named after
+the top module. A parent design reads the slow model for setup and the fast
+model for hold. A design with a path from an input to an output gets its
+models extracted by OpenSTA (``write_timing_model``). That command runs one
+search per input bit, which takes hours on the large units, so a design whose
+ports all start or end at registers is modelled from the slack of each port
+bit instead. Each input then carries a setup and a hold arc to ``i_clk``, and
+each output a clock-to-output arc, which is the latest output in the slow
+model and the earliest in the fast one. The port slacks that OpenSTA gives are
+the worst over both corners, so the hold arcs of both models come from the
+smaller hold slack. Both models carry the same arcs, because OpenSTA drops an
+arc of the second corner that is missing from the first. The arcs leave out
+the port delays of the constraint, so a parent design charges its own. The
+arcs of a port-slack model are scalars, so they do not grow with the input
+slew or the output load that the parent applies. On the LUT generator the
+two kinds of model agree within 16 ps for setup, because the port-slack model
+takes the larger of the rise and fall values, and within 4 ps for
+clock-to-output at the smallest load. ``scripts/flow_report.py`` writes a
+summary next to the models with the cell, flip-flop and RAM macro counts.
 
 A design whose ``config.mk`` sets ``MODEL_UNITS`` reads the models of those
 designs for its black boxes and adds their counts to its own, and ``make
-synth`` refuses to start while one of the models is missing. The models stand
-in at both corners, so hold is not checked across a unit boundary. ``make
+synth`` refuses to start while one of the models is missing. Such a design is
+timed by ``syn/sta.tcl``, which adds the worst hold slack at the fast corner
+and its path to the report. The target then also fails on negative hold
+slack at ``BC``, which covers every path across a unit boundary. ``make
 synth-model`` times again and models a design that is already synthesized in
 ``$FLOW_WORK``, for example once the models it reads exist. It times again
 only a design that OpenSTA timed in the first place.
@@ -236,9 +245,8 @@ Setting ``SYNTH_MEMORY_GB`` caps the address space of every flow process with
 ``prlimit``, so that an allocation past the cap ends the run. The cap
 protects other builds only when it is below the memory that is free.
 
-``make pnr`` runs the flow to the end for the same design and fails on
-negative setup or hold slack or any violation in the router DRC report.
-Both targets start from a clean flow folder.
+``make pnr`` runs the flow to the end for the same design (see Layout). Both
+targets start from a clean flow folder.
 
 Actuator
 --------
@@ -756,6 +764,50 @@ of the ILC play index. The other endpoints were not traced one by one.
 Setup is the only check of the full build after synthesis. Hold across a
 unit boundary is not checked, the reset is untimed as in every unit, and
 clocks are ideal.
+
+Layout
+------
+
+``make pnr SYNTH_DESIGN=<unit>`` runs the stock flow through placement,
+clock tree, routing and the final report, with the same ``config.mk`` and
+constraint as ``make synth``. The reset is timed, because it is buffered
+after placement, and every data port and the reset carry both a minimum and
+a maximum delay. The flow's final report step runs ``syn/finish.tcl``, which
+writes ``6_corners.rpt`` with the worst setup and hold slack of each corner,
+the worst path of each, and the number of signal nets that have no wire.
+``scripts/flow_report.py --stage finish`` then reads these reports:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Report
+     - Checked
+   * - ``6_finish.rpt``
+     - the worst setup slack over both corners and the hold violation count
+   * - ``6_corners.rpt``
+     - the worst setup and hold slack at ``WC`` and at ``BC``, each matched
+       against the slack of its reported path, which must be timed at that
+       corner, and the unrouted net count
+   * - ``5_2_route.log``
+     - the violation count of the last detailed routing iteration
+   * - ``5_route_drc.rpt``
+     - the violations listed, which must equal that count
+
+A missing report, section or corner, or a line that does not parse, fails
+the target, as do a negative slack, a hold violation, an unrouted net or a
+router DRC violation. The detailed route step of the flow stops with an
+error on an unrouted net but does not write a count, so ``syn/finish.tcl``
+counts the signal nets with two or more pins and no wire. ``make
+pnr-report`` writes the final report of a finished layout again and checks
+it, without rerunning any earlier step.
+
+Each layout runs in a fresh clone of the repository, with ``FLOW_WORK``
+outside it, four threads (``JOBS=4``) and ``SYNTH_MEMORY_GB`` below the free
+memory. About 30,000 cells route in an hour, and 60,000 cells take 18 GB, so
+a unit is laid out whole when its netlist has about 40,000 cells or fewer.
+A larger unit is laid out only at a reduced size set by its own parameters
+(fewer branches, lanes or search lanes), never with logic removed.
 
 Continuous integration
 ----------------------
