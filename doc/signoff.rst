@@ -761,9 +761,18 @@ arc in its model. Among them are 321 of the 335 request bits from the ILC
 engine and from the correlator, the top bit of the ILC error norm and bit 0
 of the ILC play index. The other endpoints were not traced one by one.
 
-Setup is the only check of the full build after synthesis. Hold across a
-unit boundary is not checked, the reset is untimed as in every unit, and
-clocks are ideal.
+The figures above were timed with slow-corner models only, so they include
+no hold check. Hold across a unit boundary is now timed at the fast corner
+from the ``_BC`` models (see Synthesis and layout), but the full build has not
+been timed again with them (see Full build as one command). The reset is
+untimed as in every unit, and clocks are ideal.
+
+The hold check of a design with unit models was run on the correlator tile
+(``make synth SYNTH_DESIGN=corr_tile_shell``, after ``make synth
+SYNTH_DESIGN=corr_lane``). Its worst hold slack at ``BC`` is +36.7 ps, from
+``bus_last_r`` to ``last_pipe_r[0]`` inside the tile. The worst hold path
+into a lane model is +51.5 ps (``bus_first_r`` to ``i_first``) and the worst
+out of one is +49.8 ps (``o_accumulate`` of lane 0 to ``o_last_done``).
 
 Layout
 ------
@@ -808,6 +817,37 @@ memory. About 30,000 cells route in an hour, and 60,000 cells take 18 GB, so
 a unit is laid out whole when its netlist has about 40,000 cells or fewer.
 A larger unit is laid out only at a reduced size set by its own parameters
 (fewer branches, lanes or search lanes), never with logic removed.
+
+Netlist tests
+-------------
+
+``make netlist-lut_gen`` runs the unit testbench of the LUT generator
+(``dv/tb/lut_gen/tb_lut_gen.sv``) in Icarus Verilog 13 on the final netlist
+of its layout (``6_final.v`` under ``$FLOW_WORK/lut_gen``, or the file named
+by ``NETLIST_LUT_GEN``), with the ASAP7 RVT cell models and ``empty.v`` from
+``$FLOW_HOME/platforms/asap7/verilog/stdcell``. Specify blocks are left out,
+so the run checks function and not timing. The netlist keeps no parameters,
+so the target gives its module header back the ``BRANCHES`` parameter that
+the testbench sets, and the testbench checks the number of entries written
+against it. The test data come from the NumPy FP32 model
+(``dv/tb/lut_gen/gen_lut_cases.py``) as in ``make test-lut_gen_unit``.
+
+Every flip-flop of the netlist starts at x. The testbench holds the reset
+for four clocks and then requires ``o_busy``, ``o_done``,
+``o_theta_rd_req``, the valid of ``o_lut_wr`` and ``o_sat_count`` to be known.
+It then runs three coefficient sets and a reset in mid-run, and every LUT
+entry must match the model bit for bit. The reset check was seen to fail on
+a copy of the testbench that never asserts the reset.
+
+The LUT generator was chosen because it is the largest unit laid out so far
+with a data path that can be checked against the model. A netlist test of
+the top level was not run. The smallest top level that keeps every unit
+(``ozk_dpd`` with one chain and one branch) still holds the correlator tile
+of 64 lanes, the observation unit and the ILC engine, well over a million
+cells. It cannot be synthesized flat on this machine (see Full build), and
+at the speed measured on the LUT generator, about 65 clocks per second of
+processor time for 26,523 cells, Icarus would need roughly one second of
+processor time per clock.
 
 Continuous integration
 ----------------------
