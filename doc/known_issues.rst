@@ -19,10 +19,19 @@ Features not yet built
      - The full Macro build is synthesized unit by unit and its top level is
        timed against slow-corner unit models (``make synth-macro``,
        +718.4 ps, 5,483,640 cells). ``make synth-macro`` has not been run as
-       one command. One flat Yosys run of the whole build ran out of memory.
-       Hold across unit boundaries is not checked, the port-slack models
-       ignore input slew and output load, no unit has been placed, and
-       ``make pnr`` has not been run.
+       one command, so the full build has not been timed on the present RTL
+       and its hold across unit boundaries at the fast corner, which the
+       fast-corner models now allow, has not been checked. One flat Yosys run
+       of the whole build ran out of memory. The port-slack models ignore
+       input slew and output load. Of the units, only the LUT generator has
+       been laid out (see Layout in the sign-off document). The other units
+       have not been placed.
+   * - Netlist test of the top level
+     - No gate-level test of the top level was run. The smallest top level
+       that keeps every unit is well over a million cells, which can be
+       neither synthesized flat nor simulated in Icarus in useful time here.
+       The gate-level check that was run is ``make netlist-lut_gen``: reset
+       from x and the unit test of the LUT generator on its netlist.
    * - Test
      - Reason and state
    * - ``observation_budget``

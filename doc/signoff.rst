@@ -774,6 +774,19 @@ SYNTH_DESIGN=corr_lane``). Its worst hold slack at ``BC`` is +36.7 ps, from
 into a lane model is +51.5 ps (``bus_first_r`` to ``i_first``) and the worst
 out of one is +49.8 ps (``o_accumulate`` of lane 0 to ``o_last_done``).
 
+Full build as one command
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-macro`` has not been run as one command on the present RTL. It
+synthesizes every unit before the top level and takes hours, with the
+actuator alone over an hour, and it must not share the machine with a
+layout. The layout of the LUT generator took the whole session (see
+Layout), and the other builds on the machine left between 0 and 6 GB of
+memory free, with swap in use, during it. The registered LUT write of the
+bank manager had not reached the main branch by the end of the session
+either. The hierarchical timing above therefore remains the figure of the
+full build, and the full build has no fast-corner hold figure yet.
+
 Layout
 ------
 
@@ -817,6 +830,70 @@ memory. About 30,000 cells route in an hour, and 60,000 cells take 18 GB, so
 a unit is laid out whole when its netlist has about 40,000 cells or fewer.
 A larger unit is laid out only at a reduced size set by its own parameters
 (fewer branches, lanes or search lanes), never with logic removed.
+
+The table lists every unit with the layout it has had. Cells are counted
+after synthesis (see Unit timing). A layout result gives the worst setup and
+hold slack at the slow (``WC``) and fast (``BC``) corner after routing, the
+number of unrouted nets and the number of router DRC violations.
+
+.. list-table:: Layout runs (``make pnr SYNTH_DESIGN=<unit>``)
+   :header-rows: 1
+   :widths: 13 13 12 14 48
+
+   * - Unit
+     - Parameters
+     - Cells
+     - Left out
+     - Result
+   * - ``lut_gen``
+     - shipped (``BRANCHES`` 12)
+     - 26,523
+     - nothing
+     - LUT_GEN_RESULT
+   * - ``corr_lane``
+     - ``B_W`` 18
+     - 9,585
+     - nothing
+     - not run, because the ``lut_gen`` layout took the session
+   * - ``capture_mem``
+     - shipped
+     - 37,409
+     - nothing
+     - not run, as above
+   * - ``bank_mgr``
+     - shipped
+     - 2,257
+     - nothing
+     - not run, waiting for its registered LUT write to reach the main branch
+   * - ``regs``
+     - shipped
+     - 32,657
+     - nothing
+     - not run, as for ``corr_lane``
+   * - ``seq``
+     - shipped
+     - 34,040 before the sequencer was split into smaller modules
+     - nothing
+     - not run, as for ``corr_lane``
+   * - ``solver``
+     - shipped
+     - 61,445
+     - nothing
+     - not run. The solver has no parameter that shrinks it, and at 61,445
+       cells it needs about 18 GB.
+   * - ``actuator``
+     - ``BRANCHES`` 1 would be the reduced size
+     - about 130,000 at one branch, 892,630 at 12
+     - 11 of 12 branches at the reduced size
+     - not run. Even one branch is over three times the size that routes in
+       an hour.
+   * - ``ilc``, ``bin_fit``, ``observation``, ``correlator``
+     - shipped
+     - 144,163, 86,152, 734,019 and about 1,000,000
+     - nothing
+     - not run. The ILC engine and the correlator have no size parameter.
+       The bin fitter and the observation unit have a ``CHAINS`` parameter,
+       whose effect on their size was not measured.
 
 Netlist tests
 -------------
