@@ -916,6 +916,11 @@ It then runs three coefficient sets and a reset in mid-run, and every LUT
 entry must match the model bit for bit. The reset check was seen to fail on
 a copy of the testbench that never asserts the reset.
 
+The target passed on the synthesized netlist of the ``lut_gen`` layout run
+(``NETLIST_LUT_GEN`` set to its ``1_2_yosys.v``, 26,523 cells). It wrote all
+768 entries of each of the four runs exactly, 86 of them saturated in the
+second coefficient set, in about 10,500 clocks and 160 s of processor time.
+
 The LUT generator was chosen because it is the largest unit laid out so far
 with a data path that can be checked against the model. A netlist test of
 the top level was not run. The smallest top level that keeps every unit

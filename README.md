@@ -103,12 +103,16 @@ identification tests.
 | full Macro build at 307.2 MHz, ASAP7 slow corner | no negative slack | +718.4 ps after synthesis, timed hierarchically against unit models, 5,483,640 cells, 51 RAM macros | `synth-macro` |
 | line and branch coverage of the RTL, per build | 90 % of lines and of branches | Macro 96.3 % and 95.3 %, Small-cell 89.7 % and 88.9 %, on 33 of the tests (doc/verification.rst) | `coverage` |
 | cover points of the test plan | every point hit | Macro 75 of 85, Small-cell 40 of 81, on the same tests | `coverage` |
+| LUT generator laid out at 307.2 MHz, ASAP7 slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | LUT_GEN_README | `pnr SYNTH_DESIGN=lut_gen` |
+| LUT generator netlist from x in Icarus | control outputs known after reset, every LUT entry bit-exact with the NumPy model | passes on the synthesized netlist of its layout | `netlist-lut_gen` |
 
 Synthesis runs outside CI (`make synth`, `make synth-units`, `make
 synth-macro`), and unit and full-build timing are listed in doc/signoff.rst.
 The full Macro build is synthesized unit by unit and its top level is timed
 against the unit models, because one netlist of the whole build does not fit
-in memory. No layout has been run. Both builds identify
+in memory. Layout (`make pnr`) and the gate-level test (`make netlist-lut_gen`)
+also run outside CI, and only the LUT generator has been laid out so far.
+The runs are listed in doc/signoff.rst. Both builds identify
 and track at the top level. Known issues are listed in doc/known_issues.rst.
 
 ## Packages
