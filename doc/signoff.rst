@@ -780,12 +780,12 @@ Full build as one command
 ``make synth-macro`` has not been run as one command on the present RTL. It
 synthesizes every unit before the top level and takes hours, with the
 actuator alone over an hour, and it must not share the machine with a
-layout. The layout of the LUT generator took the whole session (see
-Layout), and the other builds on the machine left between 0 and 6 GB of
-memory free, with swap in use, during it. The registered LUT write of the
-bank manager had not reached the main branch by the end of the session
-either. The hierarchical timing above therefore remains the figure of the
-full build, and the full build has no fast-corner hold figure yet.
+layout. The layout of the LUT generator had not finished when these figures
+were written (see Layout), and the other builds on the machine left between
+0 and 6 GB of memory free, with swap in use, while it ran. The registered
+LUT write of the bank manager had not reached the main branch either. The
+hierarchical timing above therefore remains the figure of the full build,
+and the full build has no fast-corner hold figure yet.
 
 Layout
 ------
@@ -849,12 +849,16 @@ number of unrouted nets and the number of router DRC violations.
      - shipped (``BRANCHES`` 12)
      - 26,523
      - nothing
-     - LUT_GEN_RESULT
+     - not finished. After global routing the worst setup slack was
+       +1,571.1 ps at ``WC`` and the worst hold slack +18.0 ps at ``BC``,
+       with 3,211 hold buffers inserted, no global routing overflow and no
+       antenna violation. Detailed routing was still in its first
+       iteration when this table was written (see below).
    * - ``corr_lane``
      - ``B_W`` 18
      - 9,585
      - nothing
-     - not run, because the ``lut_gen`` layout took the session
+     - not run, because the ``lut_gen`` layout had not finished
    * - ``capture_mem``
      - shipped
      - 37,409
@@ -894,6 +898,17 @@ number of unrouted nets and the number of router DRC violations.
      - not run. The ILC engine and the correlator have no size parameter.
        The bin fitter and the observation unit have a ``CHAINS`` parameter,
        whose effect on their size was not measured.
+
+The ``lut_gen`` run was started from a clone of the main branch at the
+commit before the sequencer was split, and its flow folder holds the stock
+reports only. Once it finishes, ``make pnr-report SYNTH_DESIGN=lut_gen`` with
+the same ``FLOW_WORK`` writes ``6_corners.rpt`` and gives the result line.
+The machine was shared with several large Verilator builds, which left
+between 0 and 6 GB of memory free and put part of the router in swap. Global
+routing took 38 minutes, almost all of it in pin access, and the first
+detailed routing iteration had reached 60% with 2,228 violations open after
+33 minutes. The figures after global routing come from the flow's own
+``5_global_route.rpt`` with parasitics estimated from the global routes.
 
 Netlist tests
 -------------
