@@ -1,9 +1,10 @@
 Sign-off
 ========
 
-The design is checked by six make targets. Four of them run in CI on every
+The design is checked by seven make targets. Four of them run in CI on every
 change: ``lint``, ``test``, ``elab`` and ``mutants``. The targets ``synth`` and
-``pnr`` run the OpenROAD flow and are started by hand.
+``pnr`` run the OpenROAD flow, and ``netlist-lut_gen`` simulates a netlist
+that the flow wrote. These three are started by hand.
 
 .. list-table::
    :header-rows: 1
@@ -31,12 +32,18 @@ change: ``lint``, ``test``, ``elab`` and ``mutants``. The targets ``synth`` and
      - yes
    * - ``make synth``
      - OpenROAD flow scripts, ASAP7
-     - a missing report section or negative setup slack at the slow corner
+     - a missing report section, negative setup slack at the slow corner,
+       or negative hold slack at the fast corner in a design with unit models
      - no
    * - ``make pnr``
      - OpenROAD flow scripts, ASAP7
      - a missing report or section, negative setup or hold slack at either
        corner, an unrouted net or a router DRC violation
+     - no
+   * - ``make netlist-lut_gen``
+     - Icarus Verilog 13, ASAP7 cell models
+     - a control output unknown in reset, a LUT entry that differs from the
+       NumPy model, or a missing netlist
      - no
 
 Both shipped builds are checked by ``lint`` and ``elab``. Each build has its
