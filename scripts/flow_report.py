@@ -176,8 +176,8 @@ for corner in args.corners.split():
         if abs(path - slacks[corner, check]) > 0.1:
             fail(f"worst {check} path at {corner} ({path:.1f} ps) is not the worst slack "
                  f"({slacks[corner, check]:.1f} ps)")
-unrouted = number(r"^unrouted nets (\d+)$", section(table, corners, "unrouted nets"),
-                  "unrouted net count")
+unrouted = int(number(r"^unrouted nets (\d+)$", section(table, corners, "unrouted nets"),
+                      "unrouted net count"))
 
 # the detailed router's last iteration and its DRC report must agree
 route_log = only_file(args.work, "logs/*/*/*/5_2_route.log")
