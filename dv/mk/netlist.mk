@@ -1,5 +1,3 @@
-# Gate-level run of the LUT generator netlist in Icarus, outside CI. It reads
-# the final netlist of a finished make pnr run and starts every cell from x.
 IVERILOG ?= iverilog
 VVP ?= vvp
 NETLIST_UNIT_DIR := $(BUILD)/netlist_lut_gen
@@ -7,9 +5,9 @@ NETLIST_LUT_GEN ?= $(abspath $(FLOW_WORK))/lut_gen/results/asap7/ozk_lut_gen/bas
 ASAP7_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 
 .PHONY: netlist-lut_gen
-# The netlist has its parameters fixed by synthesis, so the module header is
-# given back the BRANCHES parameter that the testbench sets. The testbench
-# checks the entry count against BRANCHES.
+# The netlist has no parameters left, so the module header gets back the
+# BRANCHES parameter that the testbench sets. A netlist of another size fails
+# on the entry count.
 netlist-lut_gen:
 	@test -f $(NETLIST_LUT_GEN) || { echo "netlist-lut_gen: no netlist $(NETLIST_LUT_GEN)"; exit 1; }
 	@mkdir -p $(NETLIST_UNIT_DIR)
