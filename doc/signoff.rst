@@ -1007,6 +1007,6 @@ this change. The mutant step is the larger part, because every
 row rebuilds and reruns its unit's tests, and the rows of the register block
 rebuild the top-level harness. ``make synth`` was run by hand on every unit
 and ``make synth-macro`` step by step (see Unit timing and Full build),
-and ``make pnr`` has not been run on a project design. The run above predates
-``make coverage`` and ``make formal`` in CI, whose figures are in the
+and ``make pnr`` has been started on the LUT generator only (see Layout).
+The run above predates ``make coverage`` and ``make formal`` in CI, whose figures are in the
 verification document.
