@@ -833,8 +833,8 @@ it, without rerunning any earlier step.
 
 Each layout runs in a fresh clone of the repository, with ``FLOW_WORK``
 outside it, four threads (``JOBS=4``) and ``SYNTH_MEMORY_GB`` below the free
-memory. About 30,000 cells route in an hour, and 60,000 cells take 18 GB, so
-a unit is laid out whole when its netlist has about 40,000 cells or fewer.
+memory. A unit is laid out whole when its netlist has about 40,000 cells or
+fewer. The router of the ``lut_gen`` run grew to 7.5 GB for 26,523 cells.
 A larger unit is laid out only at a reduced size set by its own parameters
 (fewer branches, lanes or search lanes), never with logic removed.
 
