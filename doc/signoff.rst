@@ -834,7 +834,8 @@ it, without rerunning any earlier step.
 Each layout runs in a fresh clone of the repository, with ``FLOW_WORK``
 outside it, four threads (``JOBS=4``) and ``SYNTH_MEMORY_GB`` below the free
 memory. A unit is laid out whole when its netlist has about 40,000 cells or
-fewer. The router of the ``lut_gen`` run grew to 7.5 GB for 26,523 cells.
+fewer. The detailed router of the ``lut_gen`` run peaked at 7.9 GB for
+26,523 cells.
 A larger unit is laid out only at a reduced size set by its own parameters
 (fewer branches, lanes or search lanes), never with logic removed.
 
@@ -859,8 +860,8 @@ number of unrouted nets and the number of router DRC violations.
      - not finished. After global routing the worst setup slack was
        +1,571.1 ps at ``WC`` and the worst hold slack +18.0 ps at ``BC``,
        with 3,211 hold buffers inserted, no global routing overflow and no
-       antenna violation. Detailed routing was still in its first
-       iteration when this table was written (see below).
+       antenna violation. Detailed routing was still running when this
+       table was written (see below).
    * - ``corr_lane``
      - ``B_W`` 18
      - 9,585
@@ -912,9 +913,10 @@ reports only. Once it finishes, ``make pnr-report SYNTH_DESIGN=lut_gen`` with
 the same ``FLOW_WORK`` writes ``6_corners.rpt`` and gives the result line.
 The machine was shared with several large Verilator builds, which left
 between 0 and 6 GB of memory free and put part of the router in swap. Global
-routing took 38 minutes, almost all of it in pin access, and the first
-detailed routing iteration had reached 60% with 2,228 violations open after
-33 minutes. The figures after global routing come from the flow's own
+routing took 38 minutes, almost all of it in pin access. The first detailed
+routing iteration took 57 minutes and left 6,818 violations for the
+iterations that follow, and the second iteration was running when this was
+written. The figures after global routing come from the flow's own
 ``5_global_route.rpt`` with parasitics estimated from the global routes.
 
 Netlist tests
