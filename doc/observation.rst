@@ -13,7 +13,7 @@ Module                     Function
 ``ozk_obs_steer``          ORx select and settle count
 ``ozk_obs_capture``        capture controller, accumulation, repetition decisions
 ``ozk_obs_blank``          blanking check of every 256-sample block
-``ozk_obs_slip``           delay slip check of every averaged repetition
+``ozk_obs_slip``           delay slip check of every repetition and live shot
 ``ozk_obs_search``         delay search scan, peak and first fractional delay
 ``ozk_obs_search_stream``  word reads and the 16-lag correlator of the search
 ``ozk_obs_refine``         fractional refinement and gain read
@@ -199,9 +199,12 @@ N samples each. REF starts at the next valid tap pair (or strobe). OBS index
 0 holds the ORx sample that arrived D samples after REF sample 0, with D the
 integer delay of ``i_align``. An odd D is handled by pairing lane 1 of one ORx
 pair with lane 0 of the next. The conditioned read stream then reads live
-captures with offset zero. An accepted shot flips ``o_obs_bank`` and ends the
+captures with offset zero. A shot is checked for a slip when the alignment is
+known (see Slip check). An accepted shot flips ``o_obs_bank`` and ends the
 capture. A rejected shot is retaken from the next start condition, no earlier
-than 16 clocks after the last ORx pair of the rejected one.
+than 16 clocks after the last ORx pair of the rejected one, and the capture
+fails with ``ERR_CAP_REJECTS`` when more shots than ``CAP_REJECT_LIMIT`` are
+rejected.
 
 Repetition decision
 ~~~~~~~~~~~~~~~~~~~
@@ -236,8 +239,9 @@ capture starts.
 Slip check
 ~~~~~~~~~~
 
-Every repetition of an averaged capture is correlated at three lags with a
-window signal ``w``. When ``i_align.known`` is high on the start clock, ``w``
+Every repetition of an averaged capture, and every shot of a live capture
+with the alignment known, is correlated at three lags with a window signal
+``w``. When ``i_align.known`` is high on the start clock, ``w``
 is REF and the lags are the delays Dw - 1, Dw and Dw + 1, so a slip within a
 capture and a slip since the alignment are both seen. Dw is the lag of the
 chain's last delay search when that search stored a pattern and its lag is D
@@ -252,9 +256,21 @@ four lowest bits dropped, and the first accepted repetition is not checked.
 The sequencer must therefore present ``known`` low until the alignment of the
 identification is found.
 
+A live shot has D applied at capture time, since OBS index ``j`` holds the
+ORx sample that arrived D samples after REF sample ``j``. Its window is
+therefore REF at index minus (Dw - D), and Dw - D is 0 or 1. It is 1 when the
+stored lag is D + 1 or, with the flat pattern, when the fraction is one half
+or more. The lags, the pattern and the rule are otherwise those of an
+averaged repetition. A live shot with D below 9 is not checked, because the
+check requests each REF word when the first ORx pair of the matching OBS word
+arrives, and with a shorter delay that request can be granted before the shot
+has written the word. The loop delay includes the 56-sample actuator
+latency, so it is never that short.
+
 The sums are taken word by word. In word ``k`` of a repetition, with ``y(j)``
 the ORx sample at position ``j`` and ``w(j)`` the window sample at the same
-index (REF at index minus Dw), the unit accumulates
+index (REF at index minus Dw, or minus Dw - D in a live shot), the unit
+accumulates
 
 ``C(l) = sum y(j) conj(w(j - l))`` for ``l`` = -1, 0, 1 and ``j`` = 1 to 6,
 
@@ -284,8 +300,8 @@ slipped, so a chain whose alignment was written through APB should be
 searched again before tracking.
 
 The REF words are read in slot 2 of REF, which the conditioned read stream
-leaves idle during a capture. An assertion checks that the two never overlap.
-Live captures are not checked for a slip.
+leaves idle during a capture. An assertion checks that the two never overlap,
+and another that a live shot reads only REF words it has already written.
 
 The correlation sums are held in 48 bits, each as a 32-bit low word and an
 upper word that takes the carry one clock later. The decision cuts every
@@ -869,6 +885,11 @@ half sample         N = 1,024, L = 8, delay 12.48 and 12.50, aligned on a      s
                     first capture, then a second capture with that             kept, step: 4 slips,
                     alignment, steady or with a one-sample step before         ERR_CAP_REJECTS
                     repetition 2, CAP_SLIP_COHERENCE 0.125
+live slip           N = 1,024, D = 37 known, limit 2, ORx at D + 0.3 and       steady and noise only: first
+                    D + 0.7, then one sample late at D + 0.3 and early at      shot kept, REF and OBS exact;
+                    D + 0.7, noise only, one sample late at D = 9 and at       late, early, D = 9 and the
+                    D = 8, and a live shot steady or one sample late after     pattern step: 3 slips,
+                    an averaged capture at 12.48 stored its pattern            ERR_CAP_REJECTS; D = 8: kept
 RAM wrapper         1,024 x 288 and 600 x 64 on macro models, 40,000 clocks    77,579 reads exact
 ==================  =========================================================  ==============================
 

@@ -78,7 +78,7 @@ module ozk_obs_slip
   logic [ALIGN_DELAY_W-1:0] delay_r;
   logic [CAP_ADDR_W-1:0] word_mask_r;
   logic [CAP_INDEX_W-WORD_LSB-1:0] last_word_r;
-  logic [WORD_LSB-1:0] ref_offset_r;
+  logic [WORD_LSB:0] ref_offset_r;
   logic [SLIP_LAGS-1:0][SLIP_PATTERN_W-1:0] pattern_r;
   logic [15:0] coherence_r;
 
@@ -87,7 +87,7 @@ module ozk_obs_slip
       use_ref_r <= 1'b0;
       use_sum_r <= 1'b0;
     end else if (i_start) begin
-      use_ref_r <= i_mode == CAP_MODE_AVERAGED && i_known;
+      use_ref_r <= i_mode != CAP_MODE_REFERENCE && i_known;
       use_sum_r <= i_mode == CAP_MODE_AVERAGED && !i_known;
     end
   end
@@ -97,7 +97,7 @@ module ozk_obs_slip
       delay_r <= i_delay;
       word_mask_r <= CAP_ADDR_W'((1 << (int'(i_log2_n) - WORD_LSB)) - 1);
       last_word_r <= (CAP_INDEX_W - WORD_LSB)'((1 << (int'(i_log2_n) - WORD_LSB)) - TAIL_WORDS - 1);
-      ref_offset_r <= WORD_LSB'(-i_delay);
+      ref_offset_r <= (WORD_LSB + 1)'(CAP_WORD_SAMPLES) - (WORD_LSB + 1)'(i_delay[WORD_LSB-1:0]);
       pattern_r <= i_pattern;
       coherence_r <= i_coherence;
     end
@@ -125,16 +125,14 @@ module ozk_obs_slip
     end
   end
 
-  // REF word after the one holding sample index - D
+  // REF word holding sample index + 7 - D, the last one the window needs
   logic ref_req_r;
   logic [CAP_ADDR_W-1:0] ref_addr_r;
   logic [CAP_INDEX_W-WORD_LSB-1:0] ref_word;
   logic [REF_WORD_W-1:0] ref_new_r;
   logic [REF_WORD_W-1:0] ref_old_r;
 
-  // a word starts on a multiple of 8, so index - D lies in word index/8 - ceil(D/8)
-  assign ref_word = i_rep_index[CAP_INDEX_W-1:WORD_LSB]
-      - ((delay_r + ALIGN_DELAY_W'(CAP_WORD_SAMPLES - 1)) >> WORD_LSB);
+  assign ref_word = i_rep_index[CAP_INDEX_W-1:WORD_LSB] - (delay_r >> WORD_LSB);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -148,7 +146,7 @@ module ozk_obs_slip
 
   always_ff @(posedge i_clk) begin
     if (word_start && use_ref_r) begin
-      ref_addr_r <= (ref_word + 1'b1) & word_mask_r;
+      ref_addr_r <= ref_word & word_mask_r;
     end
     if (i_ref_rsp.rvalid) begin
       ref_old_r <= ref_new_r;
@@ -483,11 +481,6 @@ module ozk_obs_slip
   pos_t limit_msb_r;
   logic center_zero_r;
   logic limit_zero_r;
-  pos_t center_msb;
-  pos_t limit_msb;
-
-  assign center_msb = center_msb_r;
-  assign limit_msb  = limit_msb_r;
 
   always_ff @(posedge i_clk) begin
     if (stage_r[4]) begin
@@ -509,10 +502,10 @@ module ozk_obs_slip
 
   always_ff @(posedge i_clk) begin
     if (stage_r[5]) begin
-      center_exp_r  <= EXP_W'(center_msb) + EXP_W'(corr_shift_r) + EXP_W'(corr_shift_r);
-      limit_exp_r   <= EXP_W'(limit_msb) + rhs_exp_r;
-      center_norm_r <= WIDE_W'(power_r[LAG_CENTER]) << (pos_t'(WIDE_W - 1) - center_msb);
-      limit_norm_r  <= WIDE_W'(limit_r) << (pos_t'(WIDE_W - 1) - limit_msb);
+      center_exp_r  <= EXP_W'(center_msb_r) + EXP_W'(corr_shift_r) + EXP_W'(corr_shift_r);
+      limit_exp_r   <= EXP_W'(limit_msb_r) + rhs_exp_r;
+      center_norm_r <= WIDE_W'(power_r[LAG_CENTER]) << (pos_t'(WIDE_W - 1) - center_msb_r);
+      limit_norm_r  <= WIDE_W'(limit_r) << (pos_t'(WIDE_W - 1) - limit_msb_r);
     end
   end
 

@@ -173,6 +173,7 @@ module ozk_observation
   );
 
   logic [ALIGN_DELAY_W-1:0] slip_delay;
+  logic slip_known;
 
   // slip check against REF once D is known, against the committed sum before
   ozk_obs_slip u_slip (
@@ -181,7 +182,7 @@ module ozk_observation
       .i_start      (i_cap_start && !o_cap_busy),
       .i_abort      (i_cap_abort),
       .i_mode       (i_cap_mode),
-      .i_known      (i_align.known),
+      .i_known      (slip_known),
       .i_delay      (slip_delay),
       .i_log2_n     (i_cap_log2_n),
       .i_pattern    (slip_pattern),
@@ -387,12 +388,34 @@ module ozk_observation
   // nearest whole sample with the flat pattern.
   logic pattern_near;
   logic use_pattern;
+  logic live_lag;
 
   assign pattern_near = pattern_delay_r[i_cap_chain] == i_align.delay
       || pattern_delay_r[i_cap_chain] == i_align.delay + 1'b1;
   assign use_pattern = pattern_valid_r[i_cap_chain] && pattern_near;
-  assign slip_delay = use_pattern ? pattern_delay_r[i_cap_chain]
-      : i_align.delay + ALIGN_DELAY_W'(i_align.frac[ALIGN_FRAC_W-1]);
+
+  // A live capture has already taken D out of OBS, so its window lags REF
+  // by the centre lag less D, which is 0 or 1.
+  assign live_lag = use_pattern ? pattern_delay_r[i_cap_chain] != i_align.delay
+      : i_align.frac[ALIGN_FRAC_W-1];
+
+  always_comb begin
+    if (i_cap_mode == CAP_MODE_LIVE) begin
+      slip_delay = ALIGN_DELAY_W'(live_lag);
+    end else if (use_pattern) begin
+      slip_delay = pattern_delay_r[i_cap_chain];
+    end else begin
+      slip_delay = i_align.delay + ALIGN_DELAY_W'(i_align.frac[ALIGN_FRAC_W-1]);
+    end
+  end
+
+  // A live shot with D below 9 is left unchecked, because the shot writes
+  // each REF word too late for the check to read it. The loop delay includes
+  // the actuator latency and is never that short.
+  localparam int LIVE_SLIP_MIN_DELAY = 9;
+
+  assign slip_known = i_align.known
+      && (i_cap_mode != CAP_MODE_LIVE || i_align.delay >= ALIGN_DELAY_W'(LIVE_SLIP_MIN_DELAY));
 
   // equal lags reduce the slip rule to a moved lag maximum
   assign slip_pattern = use_pattern ? pattern_r[i_cap_chain]
@@ -482,6 +505,28 @@ module ozk_observation
   );
 
 `ifndef SYNTHESIS
+  // highest REF word written by the live shot in progress
+  logic live_r;
+  logic ref_written_valid_r;
+  logic [CAP_ADDR_W-1:0] ref_written_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= 1'b0;
+      ref_written_valid_r <= 1'b0;
+    end else if (i_cap_start && !o_cap_busy) begin
+      live_r <= i_cap_mode == CAP_MODE_LIVE;
+      ref_written_valid_r <= 1'b0;
+    end else if (mem_rsp[CLIENT_CAPTURE_RD].gnt && mem_req[CLIENT_CAPTURE_RD].we) begin
+      ref_written_valid_r <= 1'b1;
+      ref_written_r <= mem_req[CLIENT_CAPTURE_RD].addr;
+    end
+  end
+
+  a_live_ref_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      live_r && slip_ref_rsp.gnt |-> ref_written_valid_r && slip_ref_req.addr <= ref_written_r);
+
   a_ref_slot_shared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(slip_owns_ref && cond_busy_raw));
 

@@ -1057,6 +1057,202 @@ def test_slip_whole(sim, workdir, rng):
             f"{l_reps} of {l_reps} repetitions kept")
 
 
+LIVE_GAIN = 0.6 * np.exp(0.9j)
+LIVE_LIMIT = 2
+LIVE_MIN_DELAY = 9
+
+
+def live_stimulus(rng, clocks, plant_delay, noise_lsb=2.0, signal=True):
+    """Traffic x on the tap and its ORx at plant_delay samples, as a live shot sees them."""
+    stim = Stimulus(clocks)
+    period = 1 << int(np.ceil(np.log2(2 * clocks)))
+    xi, xq = quantize(band_limited(period, rng), REF_FULL, 16)
+    plant = LIVE_GAIN * delayed((xi + 1j * xq) / REF_FULL, plant_delay) if signal else np.zeros(period)
+    plant = plant + noise_lsb / ORX_FULL * (rng.standard_normal(period) + 1j * rng.standard_normal(period)) / np.sqrt(2)
+    yi, yq = quantize(plant, ORX_FULL, 14)
+    for lane in (0, 1):
+        stim.tap[:, lane, 0] = xi[lane:2 * clocks:2]
+        stim.tap[:, lane, 1] = xq[lane:2 * clocks:2]
+        stim.orx[:, lane, 0] = yi[lane:2 * clocks:2]
+        stim.orx[:, lane, 1] = yq[lane:2 * clocks:2]
+    stim.tap_valid[:] = 1
+    stim.orx_valid[:] = 1
+    return stim
+
+
+def live_slip_decision(ref, obs, lag, coherence, pattern):
+    """Slip decision of a live shot, whose window is REF(index - lag)."""
+    n = len(ref)
+    refc = ref[:, 0] + 1j * ref[:, 1]
+    obsc = obs[:, 0] + 1j * obs[:, 1]
+    corr = np.zeros(3, complex)
+    y_energy = w_energy = 0.0
+    for word in range(1, n // SAMPLES_PER_WORD - 4):
+        y = obsc[8 * word:8 * word + 8]
+        w = refc[8 * word - lag + np.arange(8)]
+        for k, shift in enumerate((-1, 0, 1)):
+            corr[k] += np.sum(y[1:7] * np.conj(w[1 - shift:7 - shift]))
+        y_energy += np.sum(np.abs(y[1:7]) ** 2)
+        w_energy += np.sum(np.abs(w[1:7]) ** 2)
+    early, center, late = np.abs(corr) ** 2
+    coherent = center / (y_energy * w_energy) * 32768 / coherence
+    if not coherent > 1:
+        return False, coherent
+    return bool(late ** 2 * pattern[0] > center ** 2 * pattern[2]
+                or early ** 2 * pattern[2] > center ** 2 * pattern[0]), coherent
+
+
+def model_live(stim, cap_at, n, delay, limit, lag, coherence=0x4000, pattern=(1.0, 1.0, 1.0), checked=True):
+    """Live shots and their retakes until one is accepted or the reject limit is passed."""
+    wait = (delay + 1) // 2
+    t = cap_at
+    counts = [0, 0, 0, 0]
+    shots = []
+    while True:
+        t0 = model_live_start(stim, t, False)
+        last_orx = t0 + wait + n // 2 - 1
+        decide = last_orx + 1 + DECIDE_DELAY
+        ref, obs = live_samples(stim, t0, n, delay)
+        slipped, coherent = live_slip_decision(ref, obs, lag, coherence, pattern) if checked else (False, 0.0)
+        shots.append({"first": t0 + wait + 1, "slip": slipped, "coherent": coherent, "ref": ref, "obs": obs})
+        if not slipped:
+            return ("done", decide + 1), counts, shots
+        counts[SLIP] += 1
+        if sum(counts) > limit:
+            return ("fail", decide + 2, ERR_CAP_REJECTS, SLIP), counts, shots
+        t = last_orx + 1 + GAP_CLOCKS
+
+
+def check_live(workdir, events, base, expected, counts, shots, n, label):
+    starts = [c - base for c, _ in events["first"]][-len(shots):]
+    check(starts == [shot["first"] for shot in shots], f"{label}: shots start at {starts}, model"
+          f" {[shot['first'] for shot in shots]}")
+    if expected[0] == "done":
+        check(len(events["done"]) >= 1 and events["done"][-1][0] - base == expected[1] and not events["fail"],
+              f"{label}: done {events['done']} fail {events['fail']}, model done at {expected[1]}")
+        memories = read_dump(workdir, n // 8)
+        got_i, got_q = memory_samples(memories, 0, n)
+        ref = shots[-1]["ref"]
+        check(np.array_equal(got_i, ref[:, 0]) and np.array_equal(got_q, ref[:, 1]), f"{label}: REF contents")
+        compare_obs(memories, events["end"][1], shots[-1]["obs"], n, label)
+    else:
+        check(len(events["fail"]) == 1, f"{label}: done {events['done']} fail {events['fail']}")
+        clock, err, reason = events["fail"][0]
+        check((clock - base, err, reason) == expected[1:],
+              f"{label}: fail {(clock - base, err, reason)}, model {expected[1:]}")
+        before = list(counts)
+        before[SLIP] -= 1
+        check(events["decide"][-1][1:5] == before, f"{label}: reject counts {events['decide'][-1][1:5]}"
+              f" before the last decision, model {before}")
+
+
+def live_slip_case(sim, workdir, rng, delay, frac, plant_delay, signal=True):
+    """One live capture with D known, its ORx at plant_delay."""
+    log2_n = 10
+    n = 1 << log2_n
+    clocks = (LIVE_LIMIT + 1) * (n // 2 + delay // 2 + GAP_CLOCKS + 4) + 200
+    stim = live_stimulus(rng, clocks, plant_delay, noise_lsb=2.0 if signal else 200.0, signal=signal)
+    cap_at = 10
+    lag = int(frac >= 0.5)
+    expected, counts, shots = model_live(stim, cap_at, n, delay, LIVE_LIMIT, lag,
+                                         checked=delay >= LIVE_MIN_DELAY)
+    stim.write(workdir / "stim.hex")
+    run_sim(sim, workdir, "live_slip", {
+        "log2_n": log2_n, "mode": 2, "clocks": clocks, "cap_at": cap_at, "chain": 0, "settle": 0,
+        "watchdog": 100000, "limit": LIVE_LIMIT, "blank": 0, "delay": delay,
+        "frac": int(round(frac * 65536)), "known": 1, "dump": n // 8})
+    events = read_events(workdir)
+    check_live(workdir, events, events["base"], expected, counts, shots, n, workdir.name)
+    check_grants(workdir)
+    return expected[0], counts, min(shot["coherent"] for shot in shots)
+
+
+def live_pattern_case(sim, workdir, rng, stepped):
+    """Alignment with a stored pattern on an averaged capture, then a live shot checked with it.
+
+    A shot one sample late from 12.48 has its lag 0 at 1.48 samples, where this signal keeps
+    less than half its power, so the coherence threshold is that of the half-sample case."""
+    log2_n, log2_l = 10, 3
+    n, l_reps = 1 << log2_n, 1 << log2_l
+    plant, settle, first, lags = 12.48, 20, 4, 16
+    clocks = l_reps * (n // 2 + GAP_CLOCKS) + 200
+    signal = band_limited(n, rng)
+    entries, ref = ref_preload(signal)
+    noise = np.random.default_rng(rng.integers(1 << 30))
+    stim = Stimulus(clocks)
+    playback_stimulus(stim, n, start=3, index0=8)
+    orx_from_playback(stim, ref / REF_FULL, LIVE_GAIN, plant, noise, noise_lsb=2.0)
+    _, sums, _, result = model_averaged(stim, 5, n, l_reps, settle, 0, 0, None, slip_rule(None))
+    check(result is not None and result[0] == "done", f"model of the averaged capture: {result}")
+    first_estimate = search_model(sums, ref, first, lags)
+    check(first_estimate is not None, "model search out of window")
+    y = (sums[:SEARCH_SAMPLES, 0] >> 4) + 1j * (sums[:SEARCH_SAMPLES, 1] >> 4)
+    m = np.arange(SEARCH_SAMPLES)
+    searched = int(np.floor(first_estimate))
+    searched_pattern = tuple(abs(np.sum(y * np.conj(ref[(m - d) % n]))) ** 2
+                             for d in (searched - 1, searched, searched + 1))
+
+    live_clocks = (LIVE_LIMIT + 1) * (n // 2 + GAP_CLOCKS + 12) + 200
+    live = live_stimulus(rng, live_clocks, plant + int(stepped))
+    both = Stimulus(clocks + live_clocks)
+    for name in ("play_valid", "play_new", "play_index", "orx_valid", "orx_over", "orx", "tap_valid",
+                 "tap_slot", "tap"):
+        getattr(both, name)[:clocks] = getattr(stim, name)
+        getattr(both, name)[clocks:] = getattr(live, name)
+    both.write(workdir / "stim.hex")
+    write_preload(workdir / "preload.hex", entries)
+    live_at = 10
+    run_sim(sim, workdir, "live_pattern", {
+        "log2_n": log2_n, "log2_l": log2_l, "mode": 1, "clocks": clocks, "cap_at": 5, "settle": settle,
+        "watchdog": 100000, "limit": LIVE_LIMIT, "blank": 0, "coherence": HALF_SAMPLE_COHERENCE,
+        "preload": len(entries), "align_at": 3,
+        "window_start": first, "window_lags": lags, "again": live_clocks, "again_at": live_at,
+        "again_mode": 2, "dump": n // 8})
+    events = read_events(workdir)
+    check(len(events["align"]) == 1 and events["align"][0][1] == 1, f"alignment {events['align']}")
+    delay_found, frac_found = events["align"][0][6], events["align"][0][7]
+    check(abs(delay_found + frac_found / 65536 - plant) <= 0.005, f"alignment {delay_found} {frac_found}")
+    if searched in (delay_found, delay_found + 1):
+        lag, pattern = searched - delay_found, searched_pattern
+    else:
+        lag, pattern = frac_found >> 15, (1.0, 1.0, 1.0)
+    expected, counts, shots = model_live(live, live_at, n, delay_found, LIVE_LIMIT, lag, HALF_SAMPLE_COHERENCE,
+                                         pattern)
+    events["done"] = events["done"][1:]
+    check_live(workdir, events, events["again"], expected, counts, shots, n, workdir.name)
+    check_grants(workdir)
+    return expected[0], counts, pattern == (1.0, 1.0, 1.0)
+
+
+def test_live_slip(sim, workdir, rng):
+    """Live shots with D known: steady, one sample late or early, noise only, and the shortest D."""
+    cases = [
+        ("steady_low", 37, 0.3, 37.3, True, "done"),
+        ("steady_high", 37, 0.7, 37.7, True, "done"),
+        ("late", 37, 0.3, 38.3, True, "fail"),
+        ("early", 37, 0.7, 36.7, True, "fail"),
+        ("noise", 37, 0.3, 37.3, False, "done"),
+        ("shortest", LIVE_MIN_DELAY, 0.3, LIVE_MIN_DELAY + 1.3, True, "fail"),
+        ("unchecked", LIVE_MIN_DELAY - 1, 0.3, LIVE_MIN_DELAY + 0.3, True, "done"),
+    ]
+    lines = []
+    for name, delay, frac, plant, signal, wanted in cases:
+        sub = workdir / name
+        sub.mkdir(parents=True, exist_ok=True)
+        outcome, counts, coherent = live_slip_case(sim, sub, rng, delay, frac, plant, signal)
+        check(outcome == wanted, f"{name}: model expects {outcome} {counts}, the case wants {wanted}")
+        lines.append(f"{name} D={delay + frac} plant {plant}: {outcome} {counts[SLIP]} slips")
+    for stepped in (False, True):
+        name = "pattern_step" if stepped else "pattern_steady"
+        sub = workdir / name
+        sub.mkdir(parents=True, exist_ok=True)
+        outcome, counts, flat = live_pattern_case(sim, sub, rng, stepped)
+        check(outcome == ("fail" if stepped else "done") and not flat,
+              f"{name}: model expects {outcome} {counts} with a {'flat' if flat else 'stored'} pattern")
+        lines.append(f"{name}: {outcome} {counts[SLIP]} slips")
+    return "live slip: " + ", ".join(lines)
+
+
 SEARCH_BUDGET = 15000
 
 
@@ -1432,6 +1628,7 @@ TESTS = {
     "search_budget": test_search_budget,
     "slip_threshold": test_slip_threshold,
     "half_sample": test_half_sample,
+    "live_slip": test_live_slip,
 }
 
 ALIGN_TESTS = {

@@ -171,6 +171,7 @@ module tb_observation;
   int align_at = -1;
   int again_clocks = 0;
   int again_at = -1;
+  int again_mode = -1;
 
   logic [STIM_W-1:0] stim[MAX_CLOCKS];
   logic [PRELOAD_W-1:0] preload[MAX_PRELOAD];
@@ -370,6 +371,7 @@ module tb_observation;
     void'($value$plusargs("align_at=%d", align_at));
     void'($value$plusargs("again=%d", again_clocks));
     void'($value$plusargs("again_at=%d", again_at));
+    void'($value$plusargs("again_mode=%d", again_mode));
 
     cap_cfg = '0;
     align   = '0;
@@ -492,6 +494,7 @@ module tb_observation;
     // a second capture with the alignment just found
     if (again_clocks > 0) begin
       $fwrite(event_file, "again %0d\n", cycle + 1);
+      if (again_mode >= 0) cap_mode = cap_mode_e'(again_mode);
       for (int line = clocks; line < clocks + again_clocks; line++) begin
         drive(line);
         cap_start <= line == clocks + again_at;
