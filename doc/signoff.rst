@@ -190,7 +190,9 @@ written back to the status column.
 A build error or a time-out never counts as a kill. A survivor gets a new
 test, or is shown equivalent with eqy and then waived. Row M22 left the table
 when the loop gain extremes of ``ozk_obs_gain_est`` were rewritten and its
-line went, and M31 was drawn for the observation unit in its place. At most two rows
+line went, and M31 was drawn for the observation unit in its place. Row M23
+left when ``ozk_obs_slip`` dropped the two aliases of its leading-one
+registers and its line changed, and M32 was drawn in its place. At most two rows
 carry a waiver, and each waiver is its written reason. With no unit joined,
 the target reports that and passes.
 
