@@ -16,6 +16,7 @@ test-$(1): $(TOP_TB_MACRO) $(IDENTIFY_INPUTS)
 	$(if $(filter $(1),$(TRACK_SCORED)),$(PYTHON) dv/tb/identify/score_track.py $(1) $(TRACK_DIR)/$(1),@grep -q '^PASS $(1):' $(TRACK_DIR)/$(1)/sim.log)
 endef
 
+$(eval $(call track_rule,live_slip,1500000))
 $(eval $(call track_rule,monitor_delay,700000))
 $(eval $(call track_rule,monitor_spread,700000))
 $(eval $(call track_rule,reset_phases,3000000))

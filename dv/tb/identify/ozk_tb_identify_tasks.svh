@@ -236,6 +236,8 @@
   int ref0_pending;
   pair_t ref0_pair;
   bit ref0_valid;
+  bit rejects_watch;
+  logic [31:0] rejects_seen;
 
   task automatic clear_hooks();
     abort_phase = -1;
@@ -247,6 +249,8 @@
     window_count = 0;
     ref0_pending = 0;
     ref0_valid = 1'b0;
+    rejects_watch = 1'b0;
+    rejects_seen = '0;
     foreach (phase_seen[p]) phase_seen[p] = 1'b0;
 `ifdef OZK_TB_SMALL
     fit_phases = "";
@@ -299,6 +303,7 @@
   endtask
 
   task automatic run_hooks();
+    logic [31:0] rejects;
     int value_i;
     int value_q;
     int next_i;
@@ -330,6 +335,17 @@
     if (window_reads) begin
       read_sample(CAP_MEM_REF, window_count % samples, value_i, value_q);
       window_count++;
+    end
+
+    // A count stays readable until the next capture starts, which is always
+    // more than one poll later, so the largest count of every reason is seen.
+    // Reads wait 16 clocks into the job so that the counts of the previous
+    // job are cleared by its first capture start.
+    if (rejects_watch && cycle >= job_start_cycle + 16) begin
+      reg_read(REG_CAP_REJECTS, rejects);
+      for (int reason = 0; reason < 4; reason++) begin
+        if (rejects[8*reason+:8] > rejects_seen[8*reason+:8]) rejects_seen[8*reason+:8] = rejects[8*reason+:8];
+      end
     end
   endtask
 

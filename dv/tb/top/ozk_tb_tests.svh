@@ -89,6 +89,9 @@
 `include "ozk_tb_test_overrange.svh"
 `OZK_TB_TEST("overrange", test_overrange())
 
+`include "ozk_tb_test_live_slip.svh"
+`OZK_TB_TEST("live_slip", test_live_slip())
+
 `include "ozk_tb_test_low_drive.svh"
 `OZK_TB_TEST("low_drive", test_low_drive())
 
