@@ -55,7 +55,7 @@ First review
      - high
      - Every repetition of every capture is correlated with REF at D-1, D
        and D+1 once D is known
-     - ``make test-observation_unit`` (slip against REF within a capture), ``make test-identify_slip`` (slip within a capture, before the verification and between ILC iterations, fails on the logged phase)
+     - ``make test-observation_unit`` (slip against REF within a capture and in live shots), ``make test-identify_slip`` (slip within a capture, before the verification and between ILC iterations, fails on the logged phase), ``make test-live_slip`` (slip in the live capture of MONITOR, the first live capture of TRACK and a TRACK segment, each ending with ERR_CAP_REJECTS and the live set kept, and no rejection without a slip)
    * - Bank valid bits and bypass were outside the swap, so the first trial
        after reset used an unwritten bank
      - high

@@ -122,8 +122,11 @@ Weaknesses
        model (within 0.0001 samples). The observation unit test scores the
        stream by NMSE.
    * - Slip check coverage
-     - Live captures are not slip-checked, and the last 32 samples of a
-       repetition are checked only through the next repetition. The
+     - The last 32 samples of a repetition or live shot are checked only
+       through the next one. A live shot with D below 9 is not checked.
+       ``make test-live_slip`` slips the ORx only with the fixed alignment
+       and flat pattern at a fraction of 0.3, and the stored pattern in a
+       live shot is tested only in the observation unit test. The
        half-sample directed tests inject a real one-sample slip but no
        0.04-sample thermal shift.
    * - ABORT waits for a started computation
@@ -166,9 +169,6 @@ Weaknesses
        against an independent value, and in ``identify_track_noisy`` the
        noise energy comes from the 40 dB identification, far below the
        20 dB noise of the TRACK.
-   * - Mutant line kept verbatim
-     - ``ozk_obs_slip.sv`` assigns ``limit_msb`` and ``center_msb`` from their
-       registers only so that the line of mutant M23 keeps its text.
    * - Tracking tests against a wrong loop gain
      - ``make test-track_gain_model`` shows in the model that only ``track_drift_gain2`` would reject a tracking pass that
        writes e instead of gamma times e, because the PA gain of

@@ -225,6 +225,22 @@ MONITOR takes a live capture through the live set, writes the NMSE norms of
 the chain and raises ``IRQ_STATUS.NMSE_ALARM`` when
 ``err > ref * NMSE_ALARM``.
 
+The live captures of TRACK and MONITOR run with the alignment known, so
+every shot is checked for a slip by the observation unit. A slipped shot is
+retaken, and a capture with more rejected shots than ``CAP_REJECT_LIMIT``
+fails with ``ERR_CAP_REJECTS``, its slips counted in ``CAP_REJECTS``. The job
+then unwinds as described under Abort and errors.
+
+========================================  ===============  ===============================================
+Failed live capture                       Logged phase     Outcome
+========================================  ===============  ===============================================
+MONITOR                                   PHASE_CAPTURE    no NMSE norms written, no NMSE alarm
+first live capture of TRACK               PHASE_CAPTURE    shadow bank released with nothing written,
+                                                           live set unchanged
+live segment of TRACK                     PHASE_VERIFY     trial rolled back, candidate not committed,
+                                                           live set unchanged
+========================================  ===============  ===============================================
+
 Decision
 --------
 

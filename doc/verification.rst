@@ -512,7 +512,7 @@ live set and traffic of the chain afterwards.
        pass, ``KNOWN`` cleared, bypass still live.
    * - Rejections over the limit, capture watchdog
      - ``identify_blanking``, ``identify_slip``, ``identify_job_errors``,
-       ``top_errors``
+       ``live_slip``, ``top_errors``
      - ``ERR_CAP_REJECTS`` in PHASE_CAPTURE, PHASE_BASELINE or PHASE_VERIFY
        with the live selection, banks, owners, theta and one period of
        traffic kept. ``ERR_CAP_WATCHDOG`` in PHASE_REF of REF_CAPTURE and
@@ -1006,6 +1006,19 @@ identify_abort_phases  IDENTIFY with the alignment estimate, TRACK, REF_CAPTURE 
                        the live set as in identify_blanking. Two TRACK jobs are aborted with
                        the slot strobes stopped, one in PHASE_TRIAL before its flip and one in
                        PHASE_VERIFY after it.
+live_slip              An IDENTIFY commits a set (N = 2,048, L = 4, K = 4, 40 dB ORx SNR) and
+                       CAP_REJECT_LIMIT is set to 3. A MONITOR and, after a PA step of 0.1 dB
+                       and 1 degree, a TRACK then run without a slip. CAP_REJECTS is read
+                       between the status polls and must stay zero in every live capture,
+                       MONITOR must end with ERR_NONE and TRACK with ERR_NONE or
+                       ERR_NOT_BETTER. The ORx is then one sample late from the first status
+                       poll that shows PHASE_CAPTURE of a MONITOR, PHASE_CAPTURE of a TRACK and
+                       PHASE_TRIAL of a TRACK. Each job must end with ERR_CAP_REJECTS,
+                       JOB_ERROR and one log entry in PHASE_CAPTURE, PHASE_CAPTURE and
+                       PHASE_VERIFY, count four slip rejections and no other in CAP_REJECTS,
+                       and keep the live set as in identify_blanking, the last with its
+                       candidate not committed. The MONITOR must leave the live NMSE registers
+                       unchanged and raise no NMSE alarm.
 monitor_delay          IDENTIFY as in identify_linear but at 60 dB ORx SNR, then MONITOR with
                        the ORx delay and the programmed D set even (94) and odd (95). Each
                        MONITOR must end with ERR_NONE. The live NMSE registers must agree
@@ -1155,6 +1168,11 @@ iterations (``identify_slip``)              rejects in      logged in PHASE_VERI
                                             its phase       PHASE_CAPTURE
 slip at loop fraction 0.48 and 0.50         exact           repetition 1 rejected and no other,
 (``identify_slip_half48``, ``_half50``)                     estimated delays 94.468 and 94.479
+slip in the live captures of MONITOR,       capture         ERR_CAP_REJECTS in PHASE_CAPTURE,
+the first TRACK capture and a TRACK         rejects         PHASE_CAPTURE and PHASE_VERIFY, 4 slips
+segment (``live_slip``)                                     each, live set kept
+live captures without a slip                none            none in 1 MONITOR and 9 TRACK captures,
+(``live_slip``)                                             TRACK committed
 tone with SOLVER_* at reset values          condition       ERR_CONDITION in PHASE_SOLVE, live
 (``identify_narrowband``)                   failure         set kept
 valid gaps from the baseline, norm limit     capture         ERR_CAP_REJECTS in PHASE_BASELINE (4
