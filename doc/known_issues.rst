@@ -123,7 +123,9 @@ Weaknesses
        stream by NMSE.
    * - Slip check coverage
      - The last 32 samples of a repetition or live shot are checked only
-       through the next one. A live shot with D below 9 is not checked.
+       through the next one. A live shot with D below 9 is not checked. A
+       live shot is compared with the lag pattern that the delay search
+       measured on yd, which fits only traffic of a similar spectrum.
        ``make test-live_slip`` slips the ORx only with the fixed alignment
        and flat pattern at a fraction of 0.3, and the stored pattern in a
        live shot is tested only in the observation unit test. The
