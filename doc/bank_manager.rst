@@ -95,6 +95,15 @@ hold:
 Because the shadow bank is never the live bank and is never selected while
 the window is open, no write reaches a bank that a pair in flight uses.
 
+A LUT write is checked against the window in the clock it is accepted and is
+then registered, so ``o_lut_wr`` comes from a flop and the write lands in the
+actuator one clock later. No path runs from an APB or job port into the LUT
+storage within one clock. The window cannot close on the bank in between,
+because ``o_arm`` is held low in the clock the registered write is presented,
+and an arm was already impossible in the clock of acceptance (the window
+requires the actuator selection to equal the target). Theta writes are not
+registered, because the theta RAMs sit inside the manager.
+
 Arming
 ------
 
@@ -224,7 +233,7 @@ i_ack                    in     CHAINS                  actuator ``o_ack``, flip
 i_live_sel               in     CHAINS x sel_e          actuator ``o_live_sel``
 i_armed                  in     CHAINS                  actuator ``o_armed``
 i_drain                  in     CHAINS                  actuator ``o_drain``
-o_lut_wr                 out    CHAINS x lut_write_t    shadow LUT writes, to actuator ``i_lut_wr``
+o_lut_wr                 out    CHAINS x lut_write_t    registered shadow LUT writes, to actuator ``i_lut_wr``
 i_apb_lut_wr             in     lut_write_t             accepted APB LUT write, bank field ignored
 i_apb_lut_chain          in     CHAIN_W                 chain of the APB LUT write
 i_apb_theta_req          in     1                       APB theta access, one clock
@@ -306,6 +315,9 @@ The module checks these properties in simulation:
 * per chain at most one change is outstanding,
 * an arm onto a bank outside a trial targets a committed bank,
 * a commit is accepted only in the running trial state,
-* no LUT write reaches a bank that is the actuator's selection, or while the
-  actuator has a change pending or is draining,
+* a LUT write is accepted only with the shadow window open and is steered
+  to the shadow bank,
+* no registered LUT write reaches a bank that is the actuator's selection, or
+  while the actuator has a change pending or is draining, or in a clock in
+  which an arm is raised,
 * the live bank is always committed and is the most recently committed bank.

@@ -369,6 +369,26 @@ the claim is refused. Because a job ends only after its last flip has
 drained, a shadow write issued after the job's interrupt is accepted unless
 software itself has armed an enable or disable since.
 
+An accepted LUT write is registered in the bank manager and reaches the LUT
+storage one clock later. Counted from the clock that holds the access phase
+of the write (clock ``t``), the entry is stored at the edge that ends clock
+``t + 1``, and every LUT window read whose access phase starts in clock
+``t + 2`` or later returns the new value. Clock ``t + 2`` is the earliest
+access phase of the next APB transfer, so a read right after the write needs
+no wait. The bank manager raises no arm in clock ``t + 1``, and a flip takes
+effect one clock after its arm at the earliest, so the first pair that can be
+tagged with the written bank enters the chain in clock ``t + 4``. In practice
+a written shadow bank is used only after a trial or an enable has flipped it
+live.
+
+=================================================  ================
+Event after the APB write (access phase in ``t``)  Clock
+=================================================  ================
+entry stored in the shadow LUT                     end of ``t + 1``
+first access phase of a read that returns it       ``t + 2``
+first pair that can be tagged with the bank        ``t + 4``
+=================================================  ================
+
 In the Small-cell build the slope window writes the slope table of the
 shadow bank under the same rules. A slope write does not by itself make the
 bank an APB load, so IDENTIFY or TRACK can still claim a bank that has seen

@@ -1550,8 +1550,8 @@ capture window read during a job              Served with the wait states above.
                                               memory holds it at the grant, which may be part way through
                                               an update by the job.
 LUT window read during a job                  Served with two wait states. It returns the node as it was at
-                                              the start of the first access clock, so a job write in that
-                                              clock is not seen.
+                                              the start of the first access clock, so a job write accepted
+                                              in that clock or the clock before is not seen.
 theta access and job theta access on one      The APB access is served first and the job access is granted
 clock                                         on the next clock.
 slope window read while the bin fitter runs   Refused with ``PSLVERR``, not logged.

@@ -78,6 +78,9 @@ module ozk_bank_mgr
   logic [CHAINS-1:0] arm_wait_r, arm_wait_nxt;
   sel_e [CHAINS-1:0] arm_sel_r, arm_sel_nxt;
 
+  logic [CHAINS-1:0] lut_wr_valid_r;
+  lut_write_t [CHAINS-1:0] lut_wr_nxt, lut_wr_r;
+
   logic op_done_r;
   logic op_ok_r, op_ok_nxt;
   logic op_bank_r, op_bank_nxt;
@@ -135,11 +138,13 @@ module ozk_bank_mgr
   // arming
   // An arm is raised when nothing is pending and the tag differs from the goal,
   // or when a pending arm targets a selection that is no longer the goal. The
-  // second case withdraws an unflipped trial on ABORT.
+  // second case withdraws an unflipped trial on ABORT. No arm is raised in the
+  // clock a registered LUT write lands, so an accepted write never meets an
+  // arm of its bank.
   for (genvar c = 0; c < CHAINS; c++) begin : g_arm
     always_comb begin
       o_arm[c] = 1'b0;
-      if (!arm_wait_r[c]) begin
+      if (!arm_wait_r[c] && !lut_wr_valid_r[c]) begin
         if (i_armed[c]) begin
           o_arm[c] = arm_sel_r[c] != goal[c];
         end else begin
@@ -397,16 +402,35 @@ module ozk_bank_mgr
   assign o_log = log_r;
 
   // shadow LUT routing
+  // The write is registered here so that no APB or job port reaches the LUT
+  // storage of the actuators in the clock it is accepted.
   for (genvar c = 0; c < CHAINS; c++) begin : g_lut
     always_comb begin
-      o_lut_wr[c] = '0;
+      lut_wr_nxt[c] = '0;
       if (job_lut_legal[c]) begin
-        o_lut_wr[c] = i_job_lut_wr;
-        o_lut_wr[c].bank = shadow[c];
+        lut_wr_nxt[c] = i_job_lut_wr;
+        lut_wr_nxt[c].bank = shadow[c];
       end else if (i_apb_lut_wr.valid && i_apb_lut_chain == CHAIN_W'(c)) begin
-        o_lut_wr[c] = i_apb_lut_wr;
-        o_lut_wr[c].bank = shadow[c];
+        lut_wr_nxt[c] = i_apb_lut_wr;
+        lut_wr_nxt[c].bank = shadow[c];
       end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        lut_wr_valid_r[c] <= 1'b0;
+      end else begin
+        lut_wr_valid_r[c] <= lut_wr_nxt[c].valid;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      lut_wr_r[c] <= lut_wr_nxt[c];
+    end
+
+    always_comb begin
+      o_lut_wr[c] = lut_wr_r[c];
+      o_lut_wr[c].valid = lut_wr_valid_r[c];
     end
   end
 
@@ -565,6 +589,14 @@ module ozk_bank_mgr
         o_lut_wr[c].valid |-> i_live_sel[c] != bank_sel(
         o_lut_wr[c].bank
     ) && !i_armed[c] && !i_drain[c]);
+
+    a_write_accepted_open :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        lut_wr_nxt[c].valid |-> shadow_open[c] && lut_wr_nxt[c].bank == shadow[c]);
+
+    a_write_lands_in_shadow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_lut_wr[c].valid |-> !o_arm[c] && o_lut_wr[c].bank == shadow[c]);
 
     a_live_committed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
