@@ -117,8 +117,19 @@ If ``i_strobe_timeout`` (``T``) is not zero and no strobe is presented in
 clocks ``a + 1`` to ``a + T``, the change is applied to the pair presented in
 clock ``a + T + 1``, valid or not, whether or not it carries a strobe, and
 ``o_timeout_hit`` pulses. An arm raised while a change is pending replaces the
-pending target and restarts the timeout from its own clock. This is how a
-trial that has not flipped is withdrawn.
+pending target and restarts the timeout from its own clock.
+
+An arm raised with ``i_arm_now`` high is applied to the pair presented in
+clock ``a + 1``, with or without a strobe, and ``o_timeout_hit`` stays low.
+The bank manager uses it only to end a trial when a job is aborted.
+
+``i_withdraw`` in clock ``w`` drops a pending change that is not applied in
+clock ``w``. The tag does not change, no ``o_ack`` follows and ``o_armed`` is
+low from clock ``w + 1``. If the change is applied in clock ``w`` (a strobe,
+the timeout or ``i_arm_now``), the withdraw has no effect and the change is
+acknowledged as usual, so the caller must treat it as applied and arm the
+flip back. An arm in clock ``w`` wins over the withdraw. A withdraw with no
+change pending does nothing.
 
 When a change is applied to the pair of clock ``f``, ``o_ack`` is high for
 clock ``f + 1`` only, ``o_live_sel`` shows the new tag from clock ``f + 1``
@@ -185,6 +196,8 @@ i_play                 in   play_stream_t                playback stream, shared
 i_src_play             in   logic                        1 selects playback, 0 traffic
 i_arm                  in   logic                        arm a change of selection, one clock
 i_arm_sel              in   sel_e                        selection to arm
+i_arm_now              in   logic                        the arm applies in the next clock without a strobe
+i_withdraw             in   logic                        drop the pending change, one clock
 i_strobe_timeout       in   logic [31:0]                 clocks without a strobe before a pending change applies, 0 = off
 o_ack                  out  logic                        a change was applied, one clock
 o_timeout_hit          out  logic                        the change was applied by the timeout, one clock
@@ -236,8 +249,11 @@ The modules carry these concurrent assertions, compiled unless
   flight,
 * ``o_dac_valid`` equals the input valid of 28 clocks before, and
   ``o_dac_pair`` and ``o_tap.pair`` are zero when not valid,
-* the tag changes only with ``o_ack``, after a strobe or with
-  ``o_timeout_hit``, and ``o_ack`` follows a pending change, which it clears,
+* the tag changes only with ``o_ack``, after a strobe, with
+  ``o_timeout_hit`` or for an arm raised with ``i_arm_now``, and ``o_ack``
+  follows a pending change, which it clears,
+* a withdraw that meets no apply keeps the tag and raises no ``o_ack``, and
+  nothing is pending after a withdraw,
 * every output sample satisfies ``z_I^2 + z_Q^2 <= LIMg^2``,
 * the scale ``s`` fits in 16 bits and the CORDIC ``X`` never reaches its
   sign bit,

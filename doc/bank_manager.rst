@@ -121,6 +121,12 @@ change no longer matches the target. This happens after ``BANK_OP_ABORT``,
 or when a job lowers ``i_job_bypass`` before the flip to bypass, and it
 replaces the pending change at the actuator. A change is complete when
 the actuator has no change pending and its selection equals the target.
+No arm is raised in the clock a registered LUT write is presented.
+
+After ``BANK_OP_STOP`` the chain is stopping until its trial is idle again.
+While it stops, a pending change is not replaced but withdrawn
+(``o_withdraw`` for one clock), and every arm is raised with ``o_arm_now``
+so that the actuator applies it in the next clock without a strobe.
 
 Trial, commit and rollback
 --------------------------
@@ -145,10 +151,22 @@ the job until the job releases it.
 
 ``BANK_OP_ABORT`` withdraws a trial that has not flipped yet by arming the
 live selection again in place of the candidate, and rolls back a trial that
-has flipped. It logs nothing, because the sequencer logs ``ERR_ABORTED``.
-Every change of selection is applied by the actuator at a frame strobe, or
-after ``STROBE_TIMEOUT`` clocks without one, so a rollback also completes on a
-chain whose carrier has stopped.
+has flipped. Both wait for a frame strobe, or for ``STROBE_TIMEOUT`` clocks
+without one. The trial unit uses it to return to the live set between the
+segments of a pooled TRACK and for a low-drive rollback.
+
+``BANK_OP_STOP`` ends a trial without waiting for a strobe, and the sequencer
+sends it when a job is aborted. A candidate that is armed and not applied is
+withdrawn at the actuator, so the selection never changes. A candidate that
+has been applied, or a rollback that still waits for its strobe, is flipped
+back to the live selection by an arm that applies in the next clock. If the
+actuator applies the candidate in the clock the withdraw reaches it, the
+apply wins and the flip back follows at once. The trial is rolling until the
+live selection is in force again, and it is idle at the latest in the sixth
+clock after the request. The candidate keeps its state (loaded) and its
+owner (the job) until the job releases it, like a rolled-back candidate, and
+the live set and its theta are not touched. Neither opcode logs anything,
+because the sequencer logs ``ERR_ABORTED``.
 
 =========  ===============================================================
 Trial      Meaning
@@ -156,7 +174,8 @@ Trial      Meaning
 idle       No trial. The live selection is in force.
 armed      The candidate is armed on the actuator and has not flipped.
 running    The candidate is the actuator's selection. Commit or rollback.
-rolling    The previous selection is armed again and has not flipped.
+rolling    The previous selection is armed again, or the candidate is being
+           withdrawn, and the previous selection is not in force yet.
 =========  ===============================================================
 
 DPD enable and disable
@@ -197,6 +216,7 @@ BANK_OP_COMMIT    trial running                                                 
 BANK_OP_ROLLBACK  trial running                                                        live selection armed, trial rolling, log
 BANK_OP_ABORT     always                                                               withdraw or roll back any trial
 BANK_OP_RELEASE   trial idle                                                           job ownership of both banks cleared
+BANK_OP_STOP      always                                                               withdraw or roll back any trial at once
 ================  ==================================================================  =========================================
 
 A claim or adoption in the same clock as an accepted APB write, discard or
@@ -229,6 +249,8 @@ i_clk                    in     1                       clock
 i_rst_n                  in     1                       synchronous reset, active low
 o_arm                    out    CHAINS                  arm a change, one clock, to actuator ``i_arm``
 o_arm_sel                out    CHAINS x sel_e          selection armed, to actuator ``i_arm_sel``
+o_arm_now                out    CHAINS                  the arm applies in the next clock, to actuator ``i_arm_now``
+o_withdraw               out    CHAINS                  withdraw the pending change, one clock, to actuator ``i_withdraw``
 i_ack                    in     CHAINS                  actuator ``o_ack``, flip applied
 i_live_sel               in     CHAINS x sel_e          actuator ``o_live_sel``
 i_armed                  in     CHAINS                  actuator ``o_armed``
@@ -312,6 +334,10 @@ Assertions
 The module checks these properties in simulation:
 
 * a pending trial candidate is never replaced by another arm,
+* a withdraw is raised only while a stopping chain has a change pending,
+  and never with an arm,
+* a stopping chain is rolling, its bank states and live selection do not
+  change, and its trial is idle again within six clocks of the request,
 * per chain at most one change is outstanding,
 * an arm onto a bank outside a trial targets a committed bank,
 * a commit is accepted only in the running trial state,

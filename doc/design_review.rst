@@ -47,9 +47,10 @@ First review
    * - Rollback waits forever for a slot strobe on a stopped carrier
      - high
      - Strobe timeout applies an armed change at the next pair, ABORT
-       withdraws an unflipped trial, return to traffic after the rollback
-       acknowledge
-     - ``make test-actuator_swap`` (strobe timeouts), ``make formal`` (select controller), ``make test-identify_abort_phases`` (ABORT of a tracking trial with strobes stopped), ``make test-track_timeout`` (tracking trial and rollback with strobes stopped, both applied by the timeout), ``make test-top_errors`` (a disable applied by the timeout with the strobes stopped, and counted). An ABORT of a TRACK whose trial is armed waits without bound while ``STROBE_TIMEOUT`` is 0 and no strobe arrives, a listed weakness
+       withdraws an unflipped trial at the actuator and flips a flipped one
+       back at the next pair without a strobe, return to traffic after the
+       rollback acknowledge
+     - ``make test-actuator_swap`` (strobe timeouts), ``make test-actuator_bank`` (withdraw and immediate flip back of a stopped trial), ``make formal`` (select controller), ``make test-identify_abort_phases`` (ABORT of a tracking trial with strobes stopped), ``make test-identify_abort_armed`` (ABORT of an armed TRACK and IDENTIFY trial with strobes stopped and ``STROBE_TIMEOUT`` at 0), ``make test-track_timeout`` (tracking trial and rollback with strobes stopped, both applied by the timeout), ``make test-top_errors`` (a disable applied by the timeout with the strobes stopped, and counted)
    * - A one-sample delay step between baseline and verification lets a
        candidate commit against a falsely bad baseline
      - high

@@ -52,7 +52,9 @@ The wrapper models the selection from the interface specification. It keeps
 the expected tag, the pending target and the clocks since the arm, and it
 applies a change on a strobe after the arm clock or in clock ``a + T + 1``
 for a timeout ``T`` other than zero. Every input is free, except that the
-timeout changes only while reset is asserted.
+timeout changes only while reset is asserted and ``i_arm_now`` and
+``i_withdraw`` are tied low, so the immediate arm and the withdraw are not
+covered by this proof yet. Their concurrent assertions run in simulation.
 
 =========================  ================================================================
 Property                   Statement

@@ -280,17 +280,17 @@ stopped at once, a trial that has not flipped is withdrawn and one that has
 flipped is rolled back, and the job ends with ``RESULT`` =
 ``ERR_ABORTED``, one log entry and ``JOB_ERROR``. Three things are not
 stopped and are waited for: the read stream of a stopped pass, a delay
-estimate, and a solve or LUT build.
+estimate, and a solve or LUT build. No slot strobe is waited for.
 
 The time ``T`` is counted in rising clock edges, from the edge that completes
 the APB access phase of the ABORT write to the first edge at which ``o_irq``
 is sampled high (with ``IRQ_ENABLE.JOB_ERROR`` set). ``JOB_STATUS.BUSY``
 reads 0 from one clock before that edge. In every phase of every job
 
-``T <= 256 + W + R``
+``T <= 256 + W``
 
-with ``W`` and ``R`` taken from the tables below and the register values
-latched at the start of the job. ``N = 2^ILC_CTRL.LOG2_N`` and ``LAGS`` is
+with ``W`` taken from the table below and the register values latched at
+the start of the job. ``N = 2^ILC_CTRL.LOG2_N`` and ``LAGS`` is
 ``CAP_SEARCH_WINDOW.LAGS``.
 
 =========================================  ==========================================  =========================================
@@ -314,25 +314,28 @@ passes over the whole capture and the gain pass. The 35,000 clocks are the limit
 generator must meet together, because a solve or build that has started
 always finishes.
 
-=======================================================  ========================
-Job and phase                                            R (clocks)
-=======================================================  ========================
-TRACK in TRIAL, VERIFY, DECIDE or RESTORE                ``STROBE_TIMEOUT``
-every other job and phase                                0
-=======================================================  ========================
-
-A TRACK whose trial was armed must flip the chain back in traffic, so it
-waits for the chain's next slot strobe, or for ``STROBE_TIMEOUT`` clocks
-after the flip is armed when no strobe comes. With ``STROBE_TIMEOUT`` at 0
-and no slot strobe the flip and the ABORT wait without bound. IDENTIFY and
-VERIFY flip the chain back while its playback runs, which supplies a frame
-strobe within a few clocks, so they need no ``R``.
+The bound has no term for slot strobes or ``STROBE_TIMEOUT``, in TRACK as
+in every other job. A candidate that is armed at the actuator and has not
+been applied is withdrawn there, so the selection does not change and no
+pair has used the candidate. A candidate that has been applied, and a
+rollback that still waits for its strobe, is flipped back by an arm that
+applies in the next clock without a strobe, so the live set may return part
+way through a slot. This is safe because the selection is attached to each
+pair at the actuator input stage, so no pair mixes the two banks. If the
+strobe that applies the candidate falls in the clock in which the withdraw
+reaches the actuator, the candidate stands and this rollback follows at
+once. The return from bypass of IDENTIFY and VERIFY still waits for the
+next repetition start of their playback, which the ``W`` of RESTORE covers.
+After the job the candidate bank stays loaded and is released by the job.
+It was never committed, so an enable cannot select it and it goes live only
+through a new trial.
 
 In DECIDE and RESTORE the decision may already have been carried out. An
 ABORT that arrives after the commit or rollback request ends the job with
 ``ERR_ABORTED`` while the commit or rollback stands, and one that arrives in
 RESTORE lets the job end with its own result (``ERR_NONE`` or
-``ERR_NOT_BETTER``). ``CH_STATUS`` shows which set is live. Both end within
+``ERR_NOT_BETTER``). In both cases a rollback that still waits for its strobe
+is applied at once. ``CH_STATUS`` shows which set is live. Both end within
 the same bound. An ABORT written while no job runs has no effect. An ABORT
 written on the clock an automatic visit starts cancels the visit without an
 interrupt.

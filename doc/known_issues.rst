@@ -58,6 +58,11 @@ Checks that fail or do not run
      - Yosys ``read_slang`` drops the RTL's own concurrent assertions, with or
        without ``|->``, so the proofs check only the properties in the formal
        wrappers.
+   * - ``make formal``, selection controller withdraw
+     - The select-controller proof ties ``i_arm_now`` and ``i_withdraw`` low.
+       The withdraw and the immediate arm are checked only by the
+       controller's concurrent assertions in simulation
+       (``test-actuator_bank``, the top-level tests).
    * - Size of the flip-flop LUTs and the correlator
      - In one actuator, LUT storage and its read multiplexers are 47 % of the
        cells and the complex multipliers 37 %. A correlator of 64 lanes is
@@ -155,12 +160,13 @@ Weaknesses
        0.04-sample thermal shift.
    * - ABORT waits for a started computation
      - An ABORT waits for a running delay estimate, solve or LUT build, so its
-       bound reaches 35,000 clocks in the fit phases. With
-       ``STROBE_TIMEOUT`` at 0 and no slot strobes, an ABORT of a TRACK whose
-       trial was armed waits without bound. The constants of the ALIGN row
-       of the bound were measured only at N = 1,024 with 16 lags, and
-       ``identify_abort_phases`` still checks the ALIGN row with its former
-       N/2 term, which is stricter than the specification now states.
+       bound reaches 35,000 clocks in the fit phases. An ABORT of a trial
+       that has flipped returns the chain to its live set at the next pair,
+       so the linearization can change once inside a slot. The constants of
+       the ALIGN row of the bound were measured only at N = 1,024 with 16
+       lags, and ``identify_abort_phases`` still checks the ALIGN row with
+       its former N/2 term, which is stricter than the specification now
+       states.
    * - Small-cell slope loads
      - Slope window writes alone do not make the shadow bank an APB load for
        the bank manager, so until a LUT or theta write is made an IDENTIFY or

@@ -394,8 +394,8 @@ bank request ends the job through the same unwind.
    so the unwind waits for ``i_cond_busy`` to fall before a later pass or
    capture can meet it. A running delay estimate, solve or LUT build is
    allowed to finish.
-#. ``BANK_OP_ABORT`` withdraws a trial that has not flipped or rolls back one
-   that has.
+#. ``BANK_OP_STOP`` withdraws a trial that has not flipped or flips back one
+   that has, in both cases without waiting for a slot strobe.
 #. The bypass request is dropped, and the job waits until the trial is idle
    and the actuator shows the live selection again. If the unwind stopped
    the playback, it is started once more on the buffer it was reading, so
@@ -406,7 +406,9 @@ bank request ends the job through the same unwind.
    actuator has drained the pairs of the previous selection.
 
 ABORT is taken in every state except the one-clock waits for a bank manager
-answer and the unwind itself. The bound from the ABORT write to the
+answer and the unwind itself. An ABORT that reaches RESTORE while a rollback
+still waits for its strobe sends ``BANK_OP_STOP`` once, so the flip back
+applies at once and the job ends with its own result. The bound from the ABORT write to the
 interrupt is given per job and phase in the interface specification. An ABORT with no job running has no effect. A
 command other than ABORT that reaches the sequencer while a job runs is
 logged with ``ERR_BUSY`` and dropped. The register block normally refuses it
@@ -624,10 +626,11 @@ slot strobe, must hold the traffic of the next slot from its first sample.
 The sequence ends with an ABORT in every phase that IDENTIFY (with the
 estimate and its own yd) and TRACK show, sent 3 clocks after the phase
 first appears in ``JOB_STATUS``. TRACK runs with the slot strobes of the
-traffic stopped and ``STROBE_TIMEOUT`` at 6,000, so its trial and every flip
-back wait for the timeout. Each ABORT is timed from the write to the rising
-``o_irq`` and checked against the bound of the interface specification,
-computed by the testbench from N, ``LAGS`` and ``STROBE_TIMEOUT``. Every
+traffic stopped and ``STROBE_TIMEOUT`` at 6,000, so its trial and the flips
+between its segments wait for the timeout, but the flip back of an ABORT
+does not. Each ABORT is timed from the write to the rising ``o_irq`` and
+checked against the bound of the interface specification, computed by the
+testbench from N and ``LAGS``. Every
 phase of either job except FIT, SOLVE and LUT of IDENTIFY, which can hide
 under the baseline, must be seen and aborted.
 

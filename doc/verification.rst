@@ -1015,12 +1015,22 @@ identify_abort_phases   IDENTIFY with the alignment estimate, TRACK, REF_CAPTURE
                         them (N = 2,048, L = 1, K = 2, MARGIN = 0xFFFF so that no candidate
                         wins, STROBE_TIMEOUT = 20,000). The clocks from the edge that completes
                         the ABORT write to the first edge with o_irq high must stay within
-                        ``256 + W + R`` of the interface specification, for the phase of the
+                        ``256 + W`` of the interface specification, for the phase of the
                         ERR_ABORTED log entry. Each job must end with ERR_ABORTED, JOB_ERROR and
                         one log entry (or, from PHASE_DECIDE on, with its own result), and keep
                         the live set as in identify_blanking. Two TRACK jobs are aborted with
                         the slot strobes stopped, one in PHASE_TRIAL before its flip and one in
-                        PHASE_VERIFY after it.
+                        PHASE_VERIFY after it, and CH_TIMEOUT_COUNT must not move.
+identify_abort_armed    After a reference commit (N = 2,048, MARGIN = 0xFFFF, STROBE_TIMEOUT =
+                        0), a TRACK and an IDENTIFY are each aborted as soon as CH_STATUS shows
+                        their trial armed, with the slot strobes stopped from PHASE_SOLVE. The
+                        interrupt must follow the ABORT write within 256 clocks, with
+                        ERR_ABORTED, JOB_ERROR and one ERR_ABORTED entry in PHASE_TRIAL, and
+                        CH_TIMEOUT_COUNT must not move. The candidate bank must be loaded and
+                        unowned, and the live selection, the live bank, the owners, the live
+                        theta and one traffic period must be as before the jobs. For the TRACK,
+                        every DAC pair of the traffic period that follows the ABORT write must
+                        also match, so the withdrawn candidate never reached the output.
 monitor_delay           IDENTIFY as in identify_linear but at 60 dB ORx SNR, then MONITOR with
                         the ORx delay and the programmed D set even (94) and odd (95). Each
                         MONITOR must end with ERR_NONE. The live NMSE registers must agree
@@ -1336,7 +1346,7 @@ phase they showed. Before each VERIFY the identified LUT and slope table are
 loaded over APB, and the shadow bank is discarded after it. A complete
 IDENTIFY, TRACK or VERIFY must end with ``ERR_NOT_BETTER``. An aborted job
 must end with ``ERR_ABORTED``, ``JOB_ERROR`` and one log entry (or with its own
-result in PHASE_RESTORE), within ``256 + W + R`` clocks, and leave bank 0 live
+result in PHASE_RESTORE), within ``256 + W`` clocks, and leave bank 0 live
 and committed. PHASE_LUT lasts a few clocks, so it is tried up to four times.
 
 ``small_corners`` starts the same way. Four IDENTIFY jobs with one iteration
@@ -1559,12 +1569,13 @@ entered, under bypass, bank 0 and bank 1. The checks are:
      - ``identify_abort_phases``, ``track_timeout``
      - Strobes stopped from PHASE_SOLVE and ABORT in PHASE_TRIAL before the
        flip, and strobes stopped and ABORT in PHASE_VERIFY after it, where
-       ``CH_TIMEOUT_COUNT`` must move. ERR_ABORTED, JOB_ERROR, one log
-       entry, T within 256 + W + R with ``STROBE_TIMEOUT`` of 20,000, and
-       the live selection, bank states, owners, theta and one traffic period
-       as before (``identify_abort_phases``). A TRACK that rolls back by
-       itself with the strobes stopped, so that all six flips wait for the
-       timeout (``track_timeout``).
+       ``CH_TIMEOUT_COUNT`` must not move. ERR_ABORTED, JOB_ERROR, one log
+       entry, T within 256 + W, and the live selection, bank states, owners,
+       theta and one traffic period as before (``identify_abort_phases``).
+       The same for an armed TRACK and IDENTIFY trial with
+       ``STROBE_TIMEOUT`` at 0 (``identify_abort_armed``). A TRACK that
+       rolls back by itself with the strobes stopped, so that all six flips
+       wait for the timeout (``track_timeout``).
 
 ================================  =========================================================
 Test                              Measured

@@ -14,6 +14,8 @@ module ozk_actuator
 
     input logic i_arm,
     input sel_e i_arm_sel,
+    input logic i_arm_now,
+    input logic i_withdraw,
     input logic [31:0] i_strobe_timeout,
     output logic o_ack,
     output logic o_timeout_hit,
@@ -84,6 +86,8 @@ module ozk_actuator
       .i_strobe        (in_strobe),
       .i_arm           (i_arm),
       .i_arm_sel       (i_arm_sel),
+      .i_arm_now       (i_arm_now),
+      .i_withdraw      (i_withdraw),
       .i_strobe_timeout(i_strobe_timeout),
       .o_sel           (sel),
       .o_ack           (o_ack),

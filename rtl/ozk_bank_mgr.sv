@@ -9,6 +9,8 @@ module ozk_bank_mgr
 
     output logic [CHAINS-1:0] o_arm,
     output sel_e [CHAINS-1:0] o_arm_sel,
+    output logic [CHAINS-1:0] o_arm_now,
+    output logic [CHAINS-1:0] o_withdraw,
     input logic [CHAINS-1:0] i_ack,
     input sel_e [CHAINS-1:0] i_live_sel,
     input logic [CHAINS-1:0] i_armed,
@@ -77,6 +79,7 @@ module ozk_bank_mgr
   logic [CHAINS-1:0] hold_enable_r, hold_enable_nxt;
   logic [CHAINS-1:0] arm_wait_r, arm_wait_nxt;
   sel_e [CHAINS-1:0] arm_sel_r, arm_sel_nxt;
+  logic [CHAINS-1:0] stop_r, stop_nxt;
 
   logic [CHAINS-1:0] lut_wr_valid_r;
   lut_write_t [CHAINS-1:0] lut_wr_nxt, lut_wr_r;
@@ -137,21 +140,25 @@ module ozk_bank_mgr
 
   // arming
   // An arm is raised when nothing is pending and the tag differs from the goal,
-  // or when a pending arm targets a selection that is no longer the goal. The
-  // second case withdraws an unflipped trial on ABORT. No arm is raised in the
-  // clock a registered LUT write lands, so an accepted write never meets an
-  // arm of its bank.
+  // or when a pending arm targets a selection that is no longer the goal, which
+  // replaces an unflipped trial on BANK_OP_ABORT. While a chain stops after
+  // BANK_OP_STOP, a pending change is withdrawn instead and every arm applies
+  // in the next clock, so the trial ends without a slot strobe. No arm is
+  // raised in the clock a registered LUT write lands.
   for (genvar c = 0; c < CHAINS; c++) begin : g_arm
     always_comb begin
       o_arm[c] = 1'b0;
+      o_withdraw[c] = 1'b0;
       if (!arm_wait_r[c] && !lut_wr_valid_r[c]) begin
         if (i_armed[c]) begin
-          o_arm[c] = arm_sel_r[c] != goal[c];
+          o_withdraw[c] = stop_r[c];
+          o_arm[c] = !stop_r[c] && arm_sel_r[c] != goal[c];
         end else begin
           o_arm[c] = i_live_sel[c] != goal[c];
         end
       end
       o_arm_sel[c] = goal[c];
+      o_arm_now[c] = stop_r[c];
     end
 
     always_comb begin
@@ -176,6 +183,7 @@ module ozk_bank_mgr
     owner_nxt = owner_r;
     theta_valid_nxt = theta_valid_r;
     trial_nxt = trial_r;
+    stop_nxt = stop_r;
     change_nxt = change_r;
     change_sel_nxt = change_sel_r;
     hold_valid_nxt = hold_valid_r;
@@ -269,6 +277,13 @@ module ozk_bank_mgr
             end
             op_ok_nxt = 1'b1;
           end
+          BANK_OP_STOP: begin
+            if (trial_nxt[c] != TRIAL_IDLE) begin
+              trial_nxt[c] = TRIAL_ROLLING;
+              stop_nxt[c]  = 1'b1;
+            end
+            op_ok_nxt = 1'b1;
+          end
           BANK_OP_RELEASE: begin
             if (trial_r[c] == TRIAL_IDLE) begin
               for (int b = 0; b < BANKS; b++) begin
@@ -282,6 +297,8 @@ module ozk_bank_mgr
           default: ;
         endcase
       end
+
+      if (trial_nxt[c] == TRIAL_IDLE) stop_nxt[c] = 1'b0;
 
       // shadow writes
       if (job_lut_legal[c] || job_theta_legal[c]) begin
@@ -366,6 +383,7 @@ module ozk_bank_mgr
       owner_r <= {CHAINS * BANKS{OWNER_NONE}};
       theta_valid_r <= '0;
       trial_r <= {CHAINS{TRIAL_IDLE}};
+      stop_r <= '0;
       change_r <= '0;
       change_sel_r <= {CHAINS{SEL_BYPASS}};
       hold_valid_r <= '0;
@@ -383,6 +401,7 @@ module ozk_bank_mgr
       owner_r <= owner_nxt;
       theta_valid_r <= theta_valid_nxt;
       trial_r <= trial_nxt;
+      stop_r <= stop_nxt;
       change_r <= change_nxt;
       change_sel_r <= change_sel_nxt;
       hold_valid_r <= hold_valid_nxt;
@@ -568,6 +587,30 @@ module ozk_bank_mgr
 
     a_one_change :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(outstanding));
+
+    a_withdraw_on_stop :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_withdraw[c] |-> stop_r[c] && i_armed[c] && !o_arm[c] && trial_r[c] == TRIAL_ROLLING);
+
+    a_stop_keeps_banks :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) stop_r[c] |=> $stable(
+        state_r[c]
+    ) && $stable(
+        live_r[c]
+    ));
+
+    logic [2:0] stop_age_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !stop_r[c]) stop_age_r <= '0;
+      else if (stop_age_r != '1) stop_age_r <= stop_age_r + 1'b1;
+    end
+
+    a_stop_within_six :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) stop_r[c] |-> stop_age_r <= 3'd4);
+
+    a_stop_ends_rolling :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) stop_r[c] |-> trial_r[c] == TRIAL_ROLLING);
 
     a_candidate_not_replaced :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

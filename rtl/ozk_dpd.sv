@@ -45,6 +45,8 @@ module ozk_dpd
   // actuators
   logic [CHAINS-1:0] arm;
   sel_e [CHAINS-1:0] arm_sel;
+  logic [CHAINS-1:0] arm_now;
+  logic [CHAINS-1:0] withdraw;
   logic [CHAINS-1:0] ack;
   logic [CHAINS-1:0] timeout_hit;
   logic [CHAINS-1:0] armed;
@@ -83,6 +85,8 @@ module ozk_dpd
         .i_src_play      (src_play[c]),
         .i_arm           (arm[c]),
         .i_arm_sel       (arm_sel[c]),
+        .i_arm_now       (arm_now[c]),
+        .i_withdraw      (withdraw[c]),
         .i_strobe_timeout(strobe_timeout),
         .o_ack           (ack[c]),
         .o_timeout_hit   (timeout_hit[c]),
@@ -462,6 +466,8 @@ module ozk_dpd
       .i_rst_n           (i_rst_n),
       .o_arm             (arm),
       .o_arm_sel         (arm_sel),
+      .o_arm_now         (arm_now),
+      .o_withdraw        (withdraw),
       .i_ack             (ack),
       .i_live_sel        (live_sel),
       .i_armed           (armed),

@@ -325,7 +325,8 @@ package ozk_pkg;
     BANK_OP_COMMIT   = 4'd5,
     BANK_OP_ROLLBACK = 4'd6,
     BANK_OP_ABORT    = 4'd7,
-    BANK_OP_RELEASE  = 4'd8
+    BANK_OP_RELEASE  = 4'd8,
+    BANK_OP_STOP     = 4'd9
   } bank_op_e;
 
   // jobs

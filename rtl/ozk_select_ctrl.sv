@@ -6,6 +6,8 @@ module ozk_select_ctrl
     input  logic        i_strobe,
     input  logic        i_arm,
     input  sel_e        i_arm_sel,
+    input  logic        i_arm_now,
+    input  logic        i_withdraw,
     input  logic [31:0] i_strobe_timeout,
     output sel_e        o_sel,
     output logic        o_ack,
@@ -21,6 +23,7 @@ module ozk_select_ctrl
   sel_e sel_r;
   sel_e target_r;
   logic armed_r;
+  logic now_r;
   logic [TIMEOUT_W-1:0] elapsed_r;
   logic [DRAIN_W-1:0] drain_r;
   logic ack_r;
@@ -30,19 +33,26 @@ module ozk_select_ctrl
   logic timed_out;
   logic apply_strobe;
   logic apply_timeout;
+  logic apply_now;
   logic apply;
+  logic withdraw;
 
   assign timed_out = (i_strobe_timeout != '0) && (elapsed_r >= i_strobe_timeout);
   assign apply_strobe = armed_r && i_strobe;
   assign apply_timeout = armed_r && timed_out;
-  assign apply = apply_strobe || apply_timeout;
+  assign apply_now = armed_r && now_r;
+  assign apply = apply_strobe || apply_timeout || apply_now;
+  assign withdraw = i_withdraw && armed_r && !apply && !i_arm;
 
-  // a new arm replaces a pending one and restarts its timeout
+  // A new arm replaces a pending one and restarts its timeout. A withdraw
+  // loses to an apply in the same clock, because that change has already
+  // reached the input stage.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sel_r         <= SEL_BYPASS;
       target_r      <= SEL_BYPASS;
       armed_r       <= 1'b0;
+      now_r         <= 1'b0;
       elapsed_r     <= '0;
       drain_r       <= '0;
       ack_r         <= 1'b0;
@@ -53,8 +63,9 @@ module ozk_select_ctrl
       if (i_arm) begin
         armed_r   <= 1'b1;
         target_r  <= i_arm_sel;
+        now_r     <= i_arm_now;
         elapsed_r <= '0;
-      end else if (apply) begin
+      end else if (apply || withdraw) begin
         armed_r <= 1'b0;
       end else if (armed_r && elapsed_r != '1) begin
         elapsed_r <= elapsed_r + 1'b1;
@@ -78,7 +89,7 @@ module ozk_select_ctrl
 `ifndef SYNTHESIS
   a_tag_changes_at_strobe_or_timeout :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $changed(o_sel) && $past(i_rst_n) |-> o_ack && ($past(i_strobe) || o_timeout_hit));
+    $changed(o_sel) && $past(i_rst_n) |-> o_ack && ($past(i_strobe) || o_timeout_hit || $past(now_r)));
 
   a_ack_follows_arm :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -103,6 +114,18 @@ module ozk_select_ctrl
   a_tag_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_sel inside {SEL_BYPASS, SEL_BANK0, SEL_BANK1});
+
+  a_withdraw_keeps_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_withdraw && !apply |=> $stable(o_sel) && !o_ack);
+
+  a_withdraw_clears :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_withdraw && !i_arm |=> !o_armed);
+
+  a_now_applies_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_arm && i_arm_now |=> apply);
 `endif
 // verilog_format: on
 

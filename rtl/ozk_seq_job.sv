@@ -116,6 +116,7 @@ module ozk_seq_job
   logic slot_start_r, slot_start_nxt;
   logic auto_r, auto_nxt;
   logic abort_r, abort_nxt;
+  logic stop_sent_r, stop_sent_nxt;
   err_e result_r, result_nxt;
   logic bypass_r, bypass_nxt;
   logic playing_r, playing_nxt;
@@ -195,6 +196,7 @@ module ozk_seq_job
     slot_start_nxt = slot_start_r;
     auto_nxt = auto_r;
     abort_nxt = abort_r || (cmd_abort && state_r != ST_IDLE);
+    stop_sent_nxt = stop_sent_r;
     result_nxt = result_r;
     bypass_nxt = bypass_r;
     playing_nxt = playing_r;
@@ -227,10 +229,11 @@ module ozk_seq_job
 
     case (state_r)
       ST_IDLE: begin
-        abort_nxt   = 1'b0;
-        bypass_nxt  = 1'b0;
+        abort_nxt = 1'b0;
+        stop_sent_nxt = 1'b0;
+        bypass_nxt = 1'b0;
         playing_nxt = 1'b0;
-        replay_nxt  = 1'b0;
+        replay_nxt = 1'b0;
         if (cmd_new) begin
           state_nxt = ST_START;
           job_nxt = i_job_cmd.job;
@@ -436,7 +439,8 @@ module ozk_seq_job
       end
 
       ST_ABORT_OP: begin
-        o_main_op = BANK_OP_ABORT;
+        o_main_op = BANK_OP_STOP;
+        stop_sent_nxt = 1'b1;
         state_nxt = ST_ABORT_WAIT;
       end
 
@@ -447,9 +451,14 @@ module ozk_seq_job
       // The source goes back to traffic only once the final flip is acknowledged,
       // because the playback supplies the frame strobes until then. A playback
       // stopped by the unwind is started again once, so its first pair is the
-      // strobe of the flip that is armed by then.
+      // strobe of the flip that is armed by then. An ABORT that finds a rollback
+      // still waiting for its strobe stops it, so the flip back applies at once.
       ST_RESTORE: begin
         bypass_nxt = 1'b0;
+        if (abort_r && !stop_sent_r && !i_live_restored) begin
+          o_main_op = BANK_OP_STOP;
+          stop_sent_nxt = 1'b1;
+        end
         if (playing_r && !i_play_active && !replay_r && !bypass_r && !i_live_restored) begin
           o_play_start = 1'b1;
           o_play_source = i_play_buffer;
@@ -538,6 +547,7 @@ module ozk_seq_job
       slot_start_r <= 1'b0;
       auto_r <= 1'b0;
       abort_r <= 1'b0;
+      stop_sent_r <= 1'b0;
       result_r <= ERR_NONE;
       bypass_r <= 1'b0;
       playing_r <= 1'b0;
@@ -556,6 +566,7 @@ module ozk_seq_job
       slot_start_r <= slot_start_nxt;
       auto_r <= auto_nxt;
       abort_r <= abort_nxt;
+      stop_sent_r <= stop_sent_nxt;
       result_r <= result_nxt;
       bypass_r <= bypass_nxt;
       playing_r <= playing_nxt;

@@ -1,6 +1,7 @@
 # corner-case tests on the Macro build of the top-level harness
 
 $(eval $(call identify_rule,abort_phases,3000000))
+$(eval $(call identify_rule,abort_armed,1500000))
 $(eval $(call identify_rule,blanking,1000000))
 $(eval $(call identify_rule,narrowband,1000000))
 $(eval $(call identify_rule,swap_strobe,800000))

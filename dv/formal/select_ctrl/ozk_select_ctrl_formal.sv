@@ -23,6 +23,8 @@ module ozk_select_ctrl_formal
       .i_strobe        (i_strobe),
       .i_arm           (i_arm),
       .i_arm_sel       (i_arm_sel),
+      .i_arm_now       (1'b0),
+      .i_withdraw      (1'b0),
       .i_strobe_timeout(i_strobe_timeout),
       .o_sel           (sel),
       .o_ack           (ack),

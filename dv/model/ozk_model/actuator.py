@@ -178,6 +178,8 @@ class Stimulus:
     play_pair: np.ndarray = None
     arm: np.ndarray = None
     arm_sel: np.ndarray = None
+    arm_now: np.ndarray = None
+    withdraw: np.ndarray = None
     timeout: np.ndarray = None
     limit: np.ndarray = None
     delay: np.ndarray = None
@@ -206,6 +208,8 @@ class Stimulus:
                 ("play_pair", (count, 2, 2), 0),
                 ("arm", (count,), 0),
                 ("arm_sel", (count,), 0),
+                ("arm_now", (count,), 0),
+                ("withdraw", (count,), 0),
                 ("timeout", (count,), 0),
                 ("limit", (count,), 32767),
                 ("delay", (count, self.branches), 0),
@@ -278,6 +282,7 @@ def simulate(stim, latency=ACT_LATENCY, force=None):
 
     selection = SEL_BYPASS
     armed = False
+    now = False
     target = SEL_BYPASS
     waited = 0
     for t in range(clocks):
@@ -293,7 +298,7 @@ def simulate(stim, latency=ACT_LATENCY, force=None):
             waited += 1
             limit = int(stim.timeout[t])
             expired = limit != 0 and waited > limit
-            if strobe[t] or expired:
+            if strobe[t] or expired or now:
                 selection = target
                 armed = False
                 flip[t] = True
@@ -315,9 +320,14 @@ def simulate(stim, latency=ACT_LATENCY, force=None):
             luts[bank, stim.wr_branch[t], stim.wr_node[t]] = (stim.wr_i[t], stim.wr_q[t])
             version[bank] += 1
 
+        # a withdraw loses to a flip and to a new arm in the same clock
+        if stim.withdraw[t] and armed and not stim.arm[t]:
+            armed = False
+
         # a new arm replaces a pending one and restarts its timeout
         if stim.arm[t]:
             armed = True
+            now = bool(stim.arm_now[t])
             target = int(stim.arm_sel[t])
             waited = 0
         armed_after[t] = armed

@@ -9,7 +9,7 @@ from ozk_model.constants import LUT_NODES, SEL_BANK0, SEL_BANK1, SEL_BYPASS
 BRANCHES = 12
 
 BANK_OP = {"none": 0, "claim": 1, "adopt": 2, "built": 3, "trial": 4, "commit": 5,
-           "rollback": 6, "abort": 7, "release": 8}
+           "rollback": 6, "abort": 7, "release": 8, "stop": 9}
 BANK_EMPTY, BANK_LOADED, BANK_COMMITTED = 0, 1, 2
 OWNER_NONE, OWNER_APB, OWNER_JOB = 0, 1, 2
 TRIAL_IDLE, TRIAL_ARMED, TRIAL_RUNNING, TRIAL_ROLLING = 0, 1, 2, 3
@@ -27,7 +27,7 @@ STATUS_FIELDS = (("live", 2), ("state1", 2), ("state0", 2), ("owner1", 2), ("own
 OUTPUT_FIELDS = ("dac_valid", "dac_pair", "ack", "timeout_hit", "armed", "drain", "live_sel",
                  "guard_hit", "arm", "arm_sel", "lut_wr", "status", "log", "op_done", "op_ok",
                  "op_bank", "apb_taken", "discard_taken", "config_taken", "job_wr_taken",
-                 "enable_taken")
+                 "enable_taken", "withdraw", "arm_now")
 
 
 class BankPlan:
@@ -46,6 +46,7 @@ class BankPlan:
         self.expect_taken = []
         self.expect_logs = []
         self.expect_arms = []
+        self.expect_withdraws = []
 
     def set(self, name, line, value=1):
         self.fields[name][line] = value
@@ -88,9 +89,13 @@ class BankPlan:
         """An arm of the given selection (any bank when None) within a few clocks of line."""
         self.expect_arms.append((line, line + within, selection))
 
+    def withdraw(self, line, within=6):
+        """A withdraw of the pending change within a few clocks of line."""
+        self.expect_withdraws.append((line, line + within))
+
 
 def scenario(seed=101):
-    clocks = 7000
+    clocks = 9000
     plan = BankPlan(clocks, seed)
     stim = plan.stim
     rng = plan.rng
@@ -223,6 +228,57 @@ def scenario(seed=101):
     plan.status(end + 110, trial=TRIAL_IDLE, live=SEL_BYPASS)
     plan.op(end + 120, "release", True)
     t = t + 1010
+
+    # STOP withdraws an armed trial without a strobe, the candidate stays loaded
+    plan.op(t, "claim", True)
+    end = plan.load(t + 10, tables[0], "job")
+    plan.fields["job_busy"][t:end + 530] = 1
+    plan.op(end + 10, "trial", True)
+    plan.arm(end + 10, SEL_BANK0)
+    plan.status(end + 25, trial=TRIAL_ARMED, change_armed=1)
+    plan.op(end + 30, "stop", True)
+    plan.withdraw(end + 30)
+    plan.status(end + 40, trial=TRIAL_IDLE, live=SEL_BYPASS, change_armed=0, shadow_open=1,
+                state0=BANK_LOADED, owner0=OWNER_JOB, state1=BANK_COMMITTED)
+
+    # STOP of a flipped trial arms the flip back to apply at once
+    plan.op(end + 60, "trial", True)
+    plan.arm(end + 60, SEL_BANK0)
+    plan.strobe(end + 100)
+    plan.status(end + 110, trial=TRIAL_RUNNING)
+    plan.op(end + 150, "stop", True)
+    plan.arm(end + 150, SEL_BYPASS)
+    plan.status(end + 160, trial=TRIAL_IDLE, live=SEL_BYPASS, change_armed=0,
+                state0=BANK_LOADED, owner0=OWNER_JOB)
+
+    # STOP of a rollback that waits for a strobe withdraws it and arms it at once
+    plan.op(end + 250, "trial", True)
+    plan.arm(end + 250, SEL_BANK0)
+    plan.strobe(end + 300)
+    plan.status(end + 310, trial=TRIAL_RUNNING)
+    plan.op(end + 350, "rollback", True)
+    plan.arm(end + 350, SEL_BYPASS)
+    plan.log(end + 350, end + 360, ERR_NOT_BETTER, PHASE_DECIDE)
+    plan.status(end + 380, trial=TRIAL_ROLLING)
+    plan.op(end + 400, "stop", True)
+    plan.withdraw(end + 400)
+    plan.arm(end + 400, SEL_BYPASS)
+    plan.status(end + 420, trial=TRIAL_IDLE, live=SEL_BYPASS, change_armed=0,
+                state0=BANK_LOADED, state1=BANK_COMMITTED)
+
+    # STOP in the clock of the strobe that applies the candidate: the apply wins
+    plan.op(end + 440, "trial", True)
+    plan.arm(end + 440, SEL_BANK0)
+    plan.op(end + 480, "stop", True)
+    plan.strobe(end + 481)
+    plan.withdraw(end + 480)
+    plan.arm(end + 482, SEL_BYPASS)
+    plan.status(end + 495, trial=TRIAL_IDLE, live=SEL_BYPASS, change_armed=0,
+                state0=BANK_LOADED, state1=BANK_COMMITTED)
+    plan.op(end + 510, "release", True)
+    plan.status(end + 520, owner0=OWNER_NONE, state0=BANK_LOADED, enable_refused=0)
+    t = end + 570
+
     stim.timeout[t:] = 60
     plan.taken(t + 10, "enable", True)
     plan.arm(t + 10)
@@ -291,6 +347,8 @@ def actuator_stimulus(plan, seen):
     for t in range(clocks - 1):
         stim.arm[t] = seen["arm"][t + 1]
         stim.arm_sel[t] = seen["arm_sel"][t + 1]
+        stim.arm_now[t] = seen["arm_now"][t + 1]
+        stim.withdraw[t] = seen["withdraw"][t + 1]
         word = int(words[t + 1])
         stim.wr_valid[t] = word >> 43 & 1
         stim.wr_bank[t] = word >> 42 & 1
@@ -352,6 +410,19 @@ def check_bank(plan, seen):
     if unexpected:
         result.fail(f"{len(unexpected)} unexpected arms, first at line {unexpected[0]}")
 
+    # withdraws: exactly the expected ones, and every arm during a stop applies at once
+    withdraws = np.nonzero(seen["withdraw"])[0] - 1
+    matched = set()
+    for start, stop in plan.expect_withdraws:
+        inside = [line for line in withdraws if start <= line <= stop]
+        if len(inside) != 1:
+            result.fail(f"{len(inside)} withdraws between lines {start} and {stop}, expected one")
+            continue
+        matched.add(inside[0])
+    unexpected = [line for line in withdraws if line not in matched]
+    if unexpected:
+        result.fail(f"{len(unexpected)} unexpected withdraws, first at line {unexpected[0]}")
+
     # every job write request while the window is open reaches the shadow bank
     requested = int(np.count_nonzero(plan.fields["job_wr"]))
     taken = int(np.count_nonzero(seen["job_wr_taken"]))
@@ -370,4 +441,5 @@ def check_bank(plan, seen):
     result.figures["refusal checks"] = len(plan.expect_taken)
     result.figures["log entries"] = len(logs)
     result.figures["arms"] = len(arms)
+    result.figures["withdraws"] = len(withdraws)
     return result

@@ -52,6 +52,8 @@ module ozk_tb_actuator;
       .i_src_play(src_play),
       .i_arm(arm),
       .i_arm_sel(arm_sel),
+      .i_arm_now(1'b0),
+      .i_withdraw(1'b0),
       .i_strobe_timeout(strobe_timeout),
       .o_ack(ack),
       .o_timeout_hit(timeout_hit),

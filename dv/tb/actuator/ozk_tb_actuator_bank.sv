@@ -41,6 +41,8 @@ module ozk_tb_actuator_bank;
   // between the two units
   logic [CHAINS-1:0] arm;
   sel_e [CHAINS-1:0] arm_sel;
+  logic [CHAINS-1:0] arm_now;
+  logic [CHAINS-1:0] withdraw;
   logic [CHAINS-1:0] ack;
   sel_e [CHAINS-1:0] live_sel;
   logic [CHAINS-1:0] armed;
@@ -87,6 +89,8 @@ module ozk_tb_actuator_bank;
       .i_rst_n(rst_n),
       .o_arm(arm),
       .o_arm_sel(arm_sel),
+      .o_arm_now(arm_now),
+      .o_withdraw(withdraw),
       .i_ack(ack),
       .i_live_sel(live_sel),
       .i_armed(armed),
@@ -142,6 +146,8 @@ module ozk_tb_actuator_bank;
       .i_src_play(1'b0),
       .i_arm(arm[0]),
       .i_arm_sel(arm_sel[0]),
+      .i_arm_now(arm_now[0]),
+      .i_withdraw(withdraw[0]),
       .i_strobe_timeout(strobe_timeout),
       .o_ack(ack[0]),
       .o_timeout_hit(timeout_hit),
@@ -171,6 +177,8 @@ module ozk_tb_actuator_bank;
   logic taken_config;
   logic taken_job_wr;
   logic taken_enable;
+  logic taken_withdraw;
+  logic taken_arm_now;
 
   always_ff @(posedge clk) begin
     taken_arm <= arm[0];
@@ -181,6 +189,8 @@ module ozk_tb_actuator_bank;
     taken_config <= config_clear;
     taken_job_wr <= job_lut_wr.valid;
     taken_enable <= enable_wr;
+    taken_withdraw <= withdraw[0];
+    taken_arm_now <= arm_now[0];
   end
 
   logic [3:0] f_rst_n;
@@ -257,10 +267,11 @@ module ozk_tb_actuator_bank;
       end
 
       // outputs of this line are recorded before its inputs are driven
-      $fwrite(out_fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+      $fwrite(out_fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
               dac_valid, dac_pair, ack[0], timeout_hit, armed[0], drain[0], live_sel[0], guard_hit,
               taken_arm, taken_arm_sel, taken_lut_wr, status[0], log_entry, job_op_done, job_op_ok,
-              job_op_bank, taken_apb_wr, taken_discard, taken_config, taken_job_wr, taken_enable);
+              job_op_bank, taken_apb_wr, taken_discard, taken_config, taken_job_wr, taken_enable,
+              taken_withdraw, taken_arm_now);
 
       rst_n <= f_rst_n[0];
       tx_valid <= f_valid[0];

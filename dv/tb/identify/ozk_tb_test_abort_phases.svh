@@ -1,7 +1,7 @@
 `include "ozk_tb_corner_tasks.svh"
 
   // ABORT in every phase of IDENTIFY, TRACK, REF_CAPTURE and MONITOR, timed
-  // from the ABORT write to the interrupt against T <= 256 + W + R
+  // from the ABORT write to the interrupt against T <= 256 + W
   localparam int ABORT_LAGS = 16;
   localparam int ABORT_STROBE_TIMEOUT = 20000;
 
@@ -30,7 +30,6 @@
 
   function automatic longint abort_bound(job_e job, int phase);
     longint wait_clocks;
-    longint strobe_clocks;
     case (phase)
       PHASE_INIT, PHASE_UPDATE, PHASE_VERIFY: wait_clocks = samples / 2;
       PHASE_ALIGN: wait_clocks = 5000 * ((ABORT_LAGS + 2 + 15) / 16) + samples / 2 + 4000;
@@ -39,12 +38,7 @@
       PHASE_RESTORE: wait_clocks = job == JOB_IDENTIFY || job == JOB_VERIFY ? samples / 2 : 0;
       default: wait_clocks = 0;
     endcase
-    strobe_clocks = 0;
-    if (job == JOB_TRACK && (phase == PHASE_TRIAL || phase == PHASE_VERIFY || phase == PHASE_DECIDE ||
-                             phase == PHASE_RESTORE)) begin
-      strobe_clocks = ABORT_STROBE_TIMEOUT;
-    end
-    return 256 + wait_clocks + strobe_clocks;
+    return 256 + wait_clocks;
   endfunction
 
   // One job aborted in the given phase. With stop_phase set, slot strobes
@@ -74,9 +68,9 @@
     reg_read(chain_reg(chain, CH_TIMEOUT_COUNT), timeouts_after);
     if (stop_phase >= 0 && !strobes_stopped) fail($sformatf("%s: phase %0d never seen, strobes not stopped", where, stop_phase));
 
-    // a flipped trial can only roll back on the strobe timeout
-    if (strobes_stopped && phase == PHASE_VERIFY && timeouts_after == timeouts_before) begin
-      fail($sformatf("%s: CH_TIMEOUT_COUNT did not move", where));
+    // the ABORT applies the flip back at once, so the strobe timeout never fires
+    if (strobes_stopped && timeouts_after != timeouts_before) begin
+      fail($sformatf("%s: CH_TIMEOUT_COUNT moved", where));
     end
     if (abort_phase >= 0) begin
       fail($sformatf("%s: phase never seen, job ended with code %0d", where, result));

@@ -514,14 +514,11 @@ module ozk_tb_seq
   localparam int REFINE_BOUND = 4000;
   localparam int STROBE_TIMEOUT_SWEEP = 6000;
 
-  function automatic longint abort_bound(job_e job, phase_e phase, int search_lags,
-                                         longint strobe_timeout);
+  function automatic longint abort_bound(job_e job, phase_e phase, int search_lags);
     longint pairs;
     longint wait_clocks;
-    longint restore_clocks;
     pairs = 64'd1 << (log2_n - 1);
     wait_clocks = 0;
-    restore_clocks = 0;
     case (phase)
       PHASE_INIT, PHASE_UPDATE, PHASE_VERIFY: wait_clocks = pairs;
       PHASE_ALIGN: begin
@@ -533,17 +530,13 @@ module ozk_tb_seq
       PHASE_RESTORE: wait_clocks = job == JOB_TRACK ? 0 : pairs;
       default: wait_clocks = 0;
     endcase
-    if (job == JOB_TRACK && phase inside {PHASE_TRIAL, PHASE_VERIFY, PHASE_DECIDE, PHASE_RESTORE}) begin
-      restore_clocks = strobe_timeout;
-    end
-    return ABORT_FIXED + wait_clocks + restore_clocks;
+    return ABORT_FIXED + wait_clocks;
   endfunction
 
   // starts the job, sends ABORT a few clocks into the given phase and checks
   // the time to the interrupt against the bound
   task automatic abort_in_phase(input job_e job, input logic use_ref, input phase_e phase,
-                                input int search_lags, input longint strobe_timeout,
-                                output int clocks_taken, output logic seen);
+                                input int search_lags, output int clocks_taken, output logic seen);
     logic [31:0] status;
     logic [31:0] clocks;
     logic [1:0] live;
@@ -570,7 +563,7 @@ module ozk_tb_seq
       sent = write_done_cycle;
       while (!irq) @(posedge clk);
       clocks_taken = int'(cycle - sent);
-      bound = abort_bound(job, phase, search_lags, strobe_timeout);
+      bound = abort_bound(job, phase, search_lags);
       if (longint'(clocks_taken) > bound) begin
         $display("seq_smoke: %s took %0d clocks, bound %0d", what, clocks_taken, bound);
         failures++;
@@ -619,7 +612,7 @@ module ozk_tb_seq
     write_reg(REG_CAP_SEARCH_WINDOW, 32'(loop_delay - SEARCH_MARGIN) | (32'(SEARCH_LAGS) << 16));
     seen_phases = '0;
     for (int phase = PHASE_REF; phase <= PHASE_RESTORE; phase++) begin
-      abort_in_phase(JOB_IDENTIFY, 1'b0, phase_e'(phase), SEARCH_LAGS, 0, clocks_taken, seen);
+      abort_in_phase(JOB_IDENTIFY, 1'b0, phase_e'(phase), SEARCH_LAGS, clocks_taken, seen);
       seen_phases[phase] = seen;
       if (seen) figures = {figures, $sformatf(" I%0d:%0d", phase, clocks_taken)};
     end
@@ -642,8 +635,7 @@ module ozk_tb_seq
     slots_on = 1'b0;
     seen_phases = '0;
     for (int phase = PHASE_REF; phase <= PHASE_RESTORE; phase++) begin
-      abort_in_phase(JOB_TRACK, 1'b0, phase_e'(phase), SEARCH_LAGS, STROBE_TIMEOUT_SWEEP,
-                     clocks_taken, seen);
+      abort_in_phase(JOB_TRACK, 1'b0, phase_e'(phase), SEARCH_LAGS, clocks_taken, seen);
       seen_phases[phase] = seen;
       if (seen) figures = {figures, $sformatf(" T%0d:%0d", phase, clocks_taken)};
     end

@@ -68,6 +68,9 @@
 `include "ozk_tb_test_abort_phases.svh"
 `OZK_TB_TEST("abort_phases", test_abort_phases())
 
+`include "ozk_tb_test_abort_armed.svh"
+`OZK_TB_TEST("abort_armed", test_abort_armed())
+
 `OZK_TB_TEST("average", test_average())
 `OZK_TB_TEST("bitexact", test_bitexact())
 
