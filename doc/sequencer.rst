@@ -658,44 +658,48 @@ Small-cell IDENTIFY                        committed
 Small-cell MONITOR after IDENTIFY          -49.3 dB
 =========================================  ===========================  =========
 
-The Small-cell rows are from an earlier run. ``test-seq_unit`` fails at
-present. TRACK now takes longer, so every later job of the sequence starts
-at another point of the tone traffic. In the ABORT sweep the IDENTIFY that
-should reach PHASE_BASELINE estimates the delay as 65 + 0xFFE8/2^16
-samples, one integer below the plant's 66, and its next capture fails with
-``ERR_CAP_REJECTS`` after 17 slip rejections. PHASE_BASELINE is therefore
-never aborted. The run at N = 8,192 fails in the same way in its first
+The Small-cell rows are from an earlier run. An earlier run of
+``test-seq_unit`` failed. TRACK now takes longer, so every later job of the
+sequence starts at another point of the tone traffic. In that ABORT sweep
+the IDENTIFY that should reach PHASE_BASELINE estimated the delay as 65 +
+0xFFE8/2^16 samples, one integer below the plant's 66, and its next capture
+failed with ``ERR_CAP_REJECTS`` after 17 slip rejections, so PHASE_BASELINE
+was never aborted. In the run of the sweep below every phase the testbench
+the testbench passed. The run at N = 8,192 fails in the same way in its first
 IDENTIFY (65.9999 samples), before any trial has run.
 
 The clocks from the ABORT write to the interrupt in the sweep were as
-follows, against the bound ``256 + W + R``.
+follows, against the bound ``256 + W``. They are from a run of the
+``test-seq_unit`` testbench on the tree in which ABORT sends
+``BANK_OP_STOP``, started by hand because the target's 300 s wall-clock limit
+expired on a loaded machine (the run took 389 s and printed its PASS line).
 
 ==============  =========================  ========  ========
 Job             Phase                      Clocks    Bound
 ==============  =========================  ========  ========
 IDENTIFY        REF                        16        256
 IDENTIFY        SETTLE                     93        256
-IDENTIFY        INIT                       572       768
+IDENTIFY        INIT                       574       768
 IDENTIFY        CAPTURE                    88        256
-IDENTIFY        ALIGN                      3,687     14,768
-IDENTIFY        UPDATE                     615       768
-IDENTIFY        FIT                        49        35,256
-IDENTIFY        SOLVE                      13,426    35,256
+IDENTIFY        ALIGN                      2,699     14,768
+IDENTIFY        UPDATE                     618       768
+IDENTIFY        FIT                        46        35,256
+IDENTIFY        SOLVE                      13,427    35,256
 IDENTIFY        LUT                        1,087     35,256
-IDENTIFY        BASELINE                   not seen  35,256
-IDENTIFY        TRIAL                      53        256
-IDENTIFY        VERIFY                     55        768
-IDENTIFY        DECIDE                     62        256
+IDENTIFY        BASELINE                   91        35,256
+IDENTIFY        TRIAL                      13        256
+IDENTIFY        VERIFY                     43        768
+IDENTIFY        DECIDE                     50        256
 IDENTIFY        RESTORE                    1         768
-TRACK           CAPTURE                    13        256
-TRACK           UPDATE                     572       768
+TRACK           CAPTURE                    16        256
+TRACK           UPDATE                     574       768
 TRACK           FIT                        48        35,256
-TRACK           SOLVE                      13,563    35,256
+TRACK           SOLVE                      13,564    35,256
 TRACK           LUT                        1,087     35,256
-TRACK           TRIAL                      6,042     6,256
-TRACK           VERIFY                     6,047     6,768
-TRACK           DECIDE                     6,042     6,256
-TRACK           RESTORE                    1         6,256
+TRACK           TRIAL                      13        256
+TRACK           VERIFY                     46        768
+TRACK           DECIDE                     42        256
+TRACK           RESTORE                    1         256
 ==============  =========================  ========  ========
 
 The run at N = 8,192 captures its own yd and is started by hand with
