@@ -1191,8 +1191,11 @@ valid gaps from the baseline, norm limit     capture         ERR_CAP_REJECTS in 
 DPD enable and disable from 8 clocks        flips at        34 of 34 at a strobe, no mixed pair,
 before to 8 after a strobe                  strobes         one arm latency fits every flip
 (``identify_swap_strobe``)
-ABORT time in 31 job phases                 256 + W + R     31 within, closest 20,042 of 20,256
-(``identify_abort_phases``)                                 clocks (TRACK trial without strobes)
+ABORT time in 31 job phases                 256 + W         31 within, closest 1,130 of 1,280
+(``identify_abort_phases``)                                 clocks (IDENTIFY in UPDATE)
+ABORT of an armed trial, no strobes,        256             13 clocks for TRACK and for
+no strobe timeout                                           IDENTIFY, live set kept
+(``identify_abort_armed``)
 live NMSE register against the model,       0.1 dB          0.01 dB (D = 94), 0.00 dB (D = 95)
 MONITOR (``monitor_delay``)
 live NMSE register against the closed loop  3 dB            -55.21 and -55.13 dB against -57.03 dB.
@@ -1258,10 +1261,10 @@ PA gain, ORx SNR      Pass        Closed loop (dB)          Rounds (dB) and the 
 ====================  ==========  ========================  ====================================
 
 ``identify_slip`` checks that the verification capture that fails on the
-slip is logged with PHASE_VERIFY, in which it ran. ``identify_abort_phases`` passes in all 31 phases. The two
-TRACK jobs with the strobes stopped end 20,042 and 20,047 clocks after the
-ABORT, inside the ``STROBE_TIMEOUT`` of 20,000 that the bound allows, and
-the VERIFY job is not part of the sweep.
+slip is logged with PHASE_VERIFY, in which it ran. ``identify_abort_phases``
+passes in all 31 phases. The two TRACK jobs with the strobes stopped end 13
+and 46 clocks after the ABORT, without waiting for the ``STROBE_TIMEOUT`` of
+20,000, and the VERIFY job is not part of the sweep.
 
 The corner-case tests read the rejection counts of the last capture in
 ``CAP_REJECTS`` and expect them exactly. The narrowband test sets
