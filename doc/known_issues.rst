@@ -63,6 +63,11 @@ Checks that fail or do not run
        The withdraw and the immediate arm are checked only by the
        controller's concurrent assertions in simulation
        (``test-actuator_bank``, the top-level tests).
+   * - ``identify_abort_phases`` after the sequencer split
+     - The run on the split sequencer stopped on ``a_bank_answer_awaited``,
+       because the ``BANK_OP_STOP`` that an ABORT sends in RESTORE is
+       answered there. The assertion now allows that answer. The test passed
+       before the split and has not been run again since the change.
    * - Size of the flip-flop LUTs and the correlator
      - In one actuator, LUT storage and its read multiplexers are 47 % of the
        cells and the complex multipliers 37 %. A correlator of 64 lanes is

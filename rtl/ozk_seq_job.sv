@@ -647,7 +647,8 @@ module ozk_seq_job
 
   a_bank_answer_awaited :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bank_op_done |-> state_r inside {
-      ST_CLAIM_WAIT, ST_BUILT_WAIT, ST_ABORT_WAIT, ST_RELEASE_WAIT, ST_TRIAL, ST_UNWIND});
+      ST_CLAIM_WAIT, ST_BUILT_WAIT, ST_ABORT_WAIT, ST_RELEASE_WAIT, ST_TRIAL, ST_UNWIND} ||
+      state_r == ST_RESTORE && stop_sent_r);
 `endif
 
 endmodule
