@@ -22,6 +22,8 @@ module ozk_formal_sva_tb;
   logic        sel_strobe = 1'b0;
   logic        sel_arm = 1'b0;
   sel_e        sel_arm_sel = SEL_BYPASS;
+  logic        sel_arm_now = 1'b0;
+  logic        sel_withdraw = 1'b0;
   logic [31:0] sel_timeout = '0;
 
   ozk_select_ctrl_formal u_select (
@@ -30,6 +32,8 @@ module ozk_formal_sva_tb;
       .i_strobe        (sel_strobe),
       .i_arm           (sel_arm),
       .i_arm_sel       (sel_arm_sel),
+      .i_arm_now       (sel_arm_now),
+      .i_withdraw      (sel_withdraw),
       .i_strobe_timeout(sel_timeout)
   );
 
@@ -207,6 +211,10 @@ module ozk_formal_sva_tb;
   int unsigned bank_writes = 0;
   int unsigned bank_flips = 0;
   int unsigned bank_discards = 0;
+  int unsigned withdraws = 0;
+  int unsigned arms_now = 0;
+  int unsigned bank_withdraws = 0;
+  int unsigned bank_arms_now = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -221,6 +229,10 @@ module ozk_formal_sva_tb;
       bank_writes <= bank_writes + 32'(u_bank_swap.lut_wr[0].valid);
       bank_flips <= bank_flips + 32'(u_bank_swap.ack && u_bank_swap.live_sel != SEL_BYPASS);
       bank_discards <= bank_discards + 32'(u_bank_swap.discard);
+      withdraws <= withdraws + 32'(u_select.expect_withdraw);
+      arms_now <= arms_now + 32'(sel_arm && sel_arm_now);
+      bank_withdraws <= bank_withdraws + 32'(u_bank_swap.u_act.u_select_ctrl.withdraw);
+      bank_arms_now <= bank_arms_now + 32'(u_bank_swap.arm && u_bank_swap.arm_now);
     end
   end
 
@@ -237,9 +249,11 @@ module ozk_formal_sva_tb;
       rst_n <= 1'b1;
     end
 
-    sel_strobe  <= chance(strobe_percent);
-    sel_arm     <= chance(arm_percent);
-    sel_arm_sel <= sel_e'(random_below(3));
+    sel_strobe   <= chance(strobe_percent);
+    sel_arm      <= chance(arm_percent);
+    sel_arm_sel  <= sel_e'(random_below(3));
+    sel_arm_now  <= chance(20);
+    sel_withdraw <= chance(arm_percent);
     if (chance(arm_percent) && chance(30)) begin
       sel_arm    <= 1'b1;
       sel_strobe <= 1'b1;
@@ -268,7 +282,7 @@ module ozk_formal_sva_tb;
     bank_config_req <= chance(1) && chance(5);
     if (chance(2)) bank_job_busy <= !bank_job_busy;
     if (chance(2)) bank_job_bypass <= chance(30);
-    bank_job_op <= chance(4) ? bank_op_e'(1 + random_below(8)) : BANK_OP_NONE;
+    bank_job_op <= chance(4) ? bank_op_e'(1 + random_below(9)) : BANK_OP_NONE;
     bank_job_lut_req <= chance(30);
     bank_job_lut_node <= NODE_W'($urandom);
 
@@ -306,17 +320,20 @@ module ozk_formal_sva_tb;
 
     if (cycle == CYCLES) begin
       if (acks == 0 || timeouts == 0 || arm_at_strobe == 0 || guard_hits == 0 || starts == 0
-          || dones == 0 || orx_dropped_fails == 0 || bank_writes == 0 || bank_flips == 0 || bank_discards == 0) begin
+          || dones == 0 || orx_dropped_fails == 0 || bank_writes == 0 || bank_flips == 0 || bank_discards == 0
+          || withdraws == 0 || arms_now == 0 || bank_withdraws == 0 || bank_arms_now == 0) begin
         $display(
-            "FAIL formal_sva: a property was never exercised (acks %0d, timeouts %0d, arm at strobe %0d, guard hits %0d, captures %0d, done %0d, fail with ORx dropped %0d, LUT writes %0d, flips to a bank %0d, discards %0d)",
+            "FAIL formal_sva: a property was never exercised (acks %0d, timeouts %0d, arm at strobe %0d, guard hits %0d, captures %0d, done %0d, fail with ORx dropped %0d, LUT writes %0d, flips to a bank %0d, discards %0d, withdraws %0d, immediate arms %0d, bank withdraws %0d, bank immediate arms %0d)",
             acks, timeouts, arm_at_strobe, guard_hits, starts, dones, orx_dropped_fails,
-            bank_writes, bank_flips, bank_discards);
+            bank_writes, bank_flips, bank_discards, withdraws, arms_now, bank_withdraws,
+            bank_arms_now);
         $fatal(1);
       end
       $display(
-          "formal_sva run: %0d clocks, acks %0d, timeouts %0d, arm at strobe %0d, guard hits %0d, limit changes %0d, captures %0d, done %0d, fail %0d, fail with ORx dropped %0d, LUT writes %0d, flips to a bank %0d, discards %0d",
+          "formal_sva run: %0d clocks, acks %0d, timeouts %0d, arm at strobe %0d, guard hits %0d, limit changes %0d, captures %0d, done %0d, fail %0d, fail with ORx dropped %0d, LUT writes %0d, flips to a bank %0d, discards %0d, withdraws %0d, immediate arms %0d, bank withdraws %0d, bank immediate arms %0d",
           CYCLES, acks, timeouts, arm_at_strobe, guard_hits, limit_changes, starts, dones, fails,
-          orx_dropped_fails, bank_writes, bank_flips, bank_discards);
+          orx_dropped_fails, bank_writes, bank_flips, bank_discards, withdraws, arms_now,
+          bank_withdraws, bank_arms_now);
       $finish;
     end
   end

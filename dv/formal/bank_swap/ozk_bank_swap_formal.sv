@@ -33,6 +33,8 @@ module ozk_bank_swap_formal
   // actuator and bank manager of one chain
   logic arm;
   sel_e [0:0] arm_sel;
+  logic arm_now;
+  logic withdraw;
   logic ack;
   logic armed;
   logic drain;
@@ -62,6 +64,8 @@ module ozk_bank_swap_formal
       .i_src_play      (i_src_play),
       .i_arm           (arm),
       .i_arm_sel       (arm_sel[0]),
+      .i_arm_now       (arm_now),
+      .i_withdraw      (withdraw),
       .i_strobe_timeout(i_strobe_timeout),
       .o_ack           (ack),
       .o_timeout_hit   (),
@@ -90,6 +94,8 @@ module ozk_bank_swap_formal
       .i_rst_n           (i_rst_n),
       .o_arm             (arm),
       .o_arm_sel         (arm_sel),
+      .o_arm_now         (arm_now),
+      .o_withdraw        (withdraw),
       .i_ack             (ack),
       .i_live_sel        (live_sel),
       .i_armed           (armed),
