@@ -50,7 +50,7 @@ First review
        withdraws an unflipped trial at the actuator and flips a flipped one
        back at the next pair without a strobe, return to traffic after the
        rollback acknowledge
-     - ``make test-actuator_swap`` (strobe timeouts), ``make test-actuator_bank`` (withdraw and immediate flip back of a stopped trial), ``make formal`` (select controller), ``make test-identify_abort_phases`` (ABORT of a tracking trial with strobes stopped), ``make test-identify_abort_armed`` (ABORT of an armed TRACK and IDENTIFY trial with strobes stopped and ``STROBE_TIMEOUT`` at 0), ``make test-track_timeout`` (tracking trial and rollback with strobes stopped, both applied by the timeout), ``make test-top_errors`` (a disable applied by the timeout with the strobes stopped, and counted)
+     - ``make test-actuator_swap`` (strobe timeouts), ``make test-actuator_bank`` (withdraw and immediate flip back of a stopped trial), ``make formal`` (select controller with withdraw and immediate arm, bank swap with ``BANK_OP_STOP``), ``make test-identify_abort_phases`` (ABORT of a tracking trial with strobes stopped), ``make test-identify_abort_armed`` (ABORT of an armed TRACK and IDENTIFY trial with strobes stopped and ``STROBE_TIMEOUT`` at 0), ``make test-track_timeout`` (tracking trial and rollback with strobes stopped, both applied by the timeout), ``make test-top_errors`` (a disable applied by the timeout with the strobes stopped, and counted)
    * - A one-sample delay step between baseline and verification lets a
        candidate commit against a falsely bad baseline
      - high

@@ -21,22 +21,22 @@ Results
 -------
 
 Every proof is unbounded. The run times below come from one ``make formal``
-run (297 s in all) on a shared 8-core machine whose load average was between
-23 and 28. An earlier run of the same proofs at a load average near 30 took
-903 s, with ``peak_square_bound`` at 421 s. Process time is the CPU time of
-the solvers, whose base case and induction run in parallel.
+run (276 s in all) on a shared 8-core machine whose load average was between
+19 and 21. An earlier run of the proofs at a load average near 30 took 903 s,
+with ``peak_square_bound`` at 421 s. Process time is the CPU time of the
+solvers, whose base case and induction run in parallel.
 
 =================  ======================  ============================  =====  =================  ========  ============
 Proof              Unit                    Engine                        Depth  Size               Run time  Process time
 =================  ======================  ============================  =====  =================  ========  ============
-select_ctrl        ``ozk_select_ctrl``     smtbmc bitwuzla, k-induction  k=4    32-bit timeout     2 s       under 1 s
-bank_swap          ``ozk_actuator`` and    abc pdr                       none   1 chain,           35 s      13 s
+select_ctrl        ``ozk_select_ctrl``     smtbmc bitwuzla, k-induction  k=4    32-bit timeout     2 s       1 s
+bank_swap          ``ozk_actuator`` and    abc pdr                       none   1 chain,           17 s      15 s
                    ``ozk_bank_mgr``                                             2 branches
-peak_square_bound  arithmetic lemma        smtbmc bitwuzla, k-induction  k=1    16-bit samples     178 s     134 s
-peak_clamp_factor  ``ozk_peak_limiter``    smtbmc bitwuzla, k-induction  k=4    16-bit samples     49 s      66 s
-peak_passed        ``ozk_peak_limiter``    smtbmc bitwuzla, k-induction  k=4    16-bit samples     7 s       6 s
-peak_clamped       ``ozk_peak_limiter``    smtbmc bitwuzla, k-induction  k=4    16-bit samples     22 s      22 s
-capture            ``ozk_obs_capture``     smtbmc yices, k-induction     k=6    1 chain,           2 s       1 s
+peak_square_bound  arithmetic lemma        smtbmc bitwuzla, k-induction  k=1    16-bit samples     142 s     156 s
+peak_clamp_factor  ``ozk_peak_limiter``    smtbmc bitwuzla, k-induction  k=4    16-bit samples     72 s      85 s
+peak_passed        ``ozk_peak_limiter``    smtbmc bitwuzla, k-induction  k=4    16-bit samples     11 s      10 s
+peak_clamped       ``ozk_peak_limiter``    smtbmc bitwuzla, k-induction  k=4    16-bit samples     27 s      28 s
+capture            ``ozk_obs_capture``     smtbmc yices, k-induction     k=6    1 chain,           3 s       1 s
                                                                                 32-bit watchdog
 capture_outcome    ``ozk_obs_capture``     smtbmc yices, k-induction     k=6    1 chain,           2 s       1 s
                                                                                 32-bit watchdog
@@ -49,19 +49,21 @@ Selection controller
 --------------------
 
 The wrapper models the selection from the interface specification. It keeps
-the expected tag, the pending target and the clocks since the arm, and it
-applies a change on a strobe after the arm clock or in clock ``a + T + 1``
-for a timeout ``T`` other than zero. Every input is free, except that the
-timeout changes only while reset is asserted and ``i_arm_now`` and
-``i_withdraw`` are tied low, so the immediate arm and the withdraw are not
-covered by this proof yet. Their concurrent assertions run in simulation.
+the expected tag, the pending target, the immediate flag and the clocks since
+the arm. A pending change applies on a strobe after the arm clock, in the
+clock after an arm with ``i_arm_now``, or in clock ``a + T + 1`` for a
+timeout ``T`` other than zero. A withdraw (``i_withdraw``) drops a pending
+change, except when the change applies in the same clock or a new arm arrives
+in it. Every input is free, ``i_arm_now`` and ``i_withdraw`` included, except
+that the timeout changes only while reset is asserted.
 
 =========================  ================================================================
 Property                   Statement
 =========================  ================================================================
 tag_follows_rules          ``o_sel`` equals the modelled tag in every clock
 tag_changes_at_strobe      the tag changes only after a strobe presented while a change
-                           was already pending, or after the timeout expired
+                           was already pending, after an immediate arm, or after the
+                           timeout expired
 ack_once                   ``o_ack`` is high exactly in the clock after each applied change
 ack_pending_only           ``o_ack`` is raised only for a change that was pending
 ack_clears                 after ``o_ack`` no change is pending unless a new arm came
@@ -70,12 +72,19 @@ same_clock_arm             an arm on the clock of a strobe does not take that st
 timeout_flag               ``o_timeout_hit`` is high exactly after a change applied by
                            the timeout
 armed_flag                 ``o_armed`` equals the modelled pending flag
+withdraw_keeps_tag         a withdraw in a clock where no change applies leaves ``o_sel``
+                           unchanged and raises no ``o_ack``
+withdraw_clears            after a withdraw without an arm in the same clock no change is
+                           pending
+now_applies_next           an arm with ``i_arm_now`` applies in the next clock, so two
+                           clocks after the arm ``o_ack`` is high, ``o_timeout_hit`` is low
+                           and ``o_sel`` is the armed target
 =========================  ================================================================
 
-The lemmas state that the pending target matches the model and that the
-controller's elapsed count is one less than the model's clock count while a
-change with a timeout is pending. With them the proof closes at depth 4 for
-all 32-bit timeouts.
+The lemmas state that the pending target and the immediate flag match the
+model and that the controller's elapsed count is one less than the model's
+clock count while a change with a timeout is pending. With them the proof
+closes at depth 4 for all 32-bit timeouts.
 
 Bank swap
 ---------
@@ -111,6 +120,8 @@ job LUT write                a job runs, owns the shadow bank and the shadow ban
 Everything else is free: valid bits, slot strobes and the playback source,
 the strobe timeout (any 32-bit value, changing in any clock), DPD enable
 values, the start and end of jobs, bypass requests and every bank operation.
+The bank operation may be ``BANK_OP_STOP`` in any clock of a job, and the
+withdraw and immediate arm it raises drive the actuator as in ``ozk_dpd``.
 The theta windows are tied off, because their writes change the bank state
 in the same way as LUT writes and carry no selection.
 
@@ -133,8 +144,9 @@ output pair mixes two banks, a bank with bypass, or two versions of one
 bank. No lemmas are needed, because ``abc pdr`` finds the invariant
 itself.
 
-The withdraw of an armed change on ABORT and a registered LUT write at the
-bank manager output are not in the RTL that was proved.
+The proved RTL contains the withdraw of an armed trial and the immediate
+flip back that ABORT raises through ``BANK_OP_STOP``, and the LUT write
+registered at the bank manager output.
 
 Peak limiter
 ------------
@@ -223,10 +235,15 @@ random stimulus from seed 7, with a reset every 20,000 clocks. Each segment
 draws its own strobe rate, timeout, limit hold time and ORx pattern (always
 valid, dropped for the whole segment, or random gaps). The capture memory is
 modelled by its slot schedule, and the bank-swap wrapper applies the same
-register-block and sequencer checks as in its proof. Every property and lemma
-of the proofs is a concurrent assertion there, together with the RTL's own
-assertions. The test fails if any assertion fires, in the wrappers or in the
-units, or if a property is never exercised.
+register-block and sequencer checks as in its proof. The selection wrapper
+draws ``i_arm_now`` in one arm of five and a withdraw as often as an arm, and
+the bank operations of the bank-swap wrapper include ``BANK_OP_STOP``. Every
+property of the proofs is a concurrent assertion there, together with the
+lemmas of the selection proof and the RTL's own assertions. The lemmas of the
+other proofs are not. The test fails if any assertion fires, in the wrappers
+or in the units, or if a property is never exercised. Among the counts it
+prints, the withdraws that dropped a pending change and the immediate arms
+must each be non-zero, in the selection wrapper and in the bank-swap wrapper.
 
 One property is checked only in simulation. A pair whose limit is the same
 at the limiter input and at the guard never raises ``o_guard_hit``
@@ -235,8 +252,6 @@ at the limiter input and at the guard never raises ``o_guard_hit``
 Not proved
 ----------
 
-* The withdraw of an armed change and the registered LUT write, as stated
-  above.
 * The register block and the sequencer. The bank-swap wrapper copies their
   checks from ``ozk_regs``, ``ozk_regs_chain`` and the bank manager's own
   assertions on the job ports, and no proof shows that they make them.

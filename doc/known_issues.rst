@@ -58,11 +58,6 @@ Checks that fail or do not run
      - Yosys ``read_slang`` drops the RTL's own concurrent assertions, with or
        without ``|->``, so the proofs check only the properties in the formal
        wrappers.
-   * - ``make formal``, selection controller withdraw
-     - The select-controller proof ties ``i_arm_now`` and ``i_withdraw`` low.
-       The withdraw and the immediate arm are checked only by the
-       controller's concurrent assertions in simulation
-       (``test-actuator_bank``, the top-level tests).
    * - ``identify_abort_phases`` after the sequencer split
      - The run on the split sequencer stopped on ``a_bank_answer_awaited``,
        because the ``BANK_OP_STOP`` that an ABORT sends in RESTORE is

@@ -2058,7 +2058,7 @@ CI step                     Run time
                             1,250 to 1,500 s expected with coverage.
 ``make elab``               37 s, from the last full CI run
 ``make coverage``           18 s on the data above
-``make formal``             297 s for its 8 proofs on a loaded machine (see
+``make formal``             276 s for its 8 proofs on a loaded machine (see
                             Formal proofs, Results). It runs in the background
                             beside ``make test``. Each proof is limited to
                             600 s.
