@@ -861,11 +861,10 @@ number of unrouted nets and the number of router DRC violations.
      - shipped (``BRANCHES`` 12)
      - 26,523
      - nothing
-     - not finished. After global routing the worst setup slack was
-       +1,571.1 ps at ``WC`` and the worst hold slack +18.0 ps at ``BC``,
-       with 3,211 hold buffers inserted, no global routing overflow and no
-       antenna violation. Detailed routing was still running when this
-       table was written (see below).
+     - stopped in detailed routing, so no result. After global routing the
+       worst setup slack was +1,571.1 ps at ``WC`` and the worst hold slack
+       +18.0 ps at ``BC``, with 3,211 hold buffers inserted, no global
+       routing overflow and no antenna violation (see below).
    * - ``corr_lane``
      - ``B_W`` 18
      - 9,585
@@ -913,14 +912,16 @@ number of unrouted nets and the number of router DRC violations.
 
 The ``lut_gen`` run was started from a clone of the main branch at the
 commit before the sequencer was split, and its flow folder holds the stock
-reports only. Once it finishes, ``make pnr-report SYNTH_DESIGN=lut_gen`` with
-the same ``FLOW_WORK`` writes ``6_corners.rpt`` and gives the result line.
+reports only. A finished run gives its result line through ``make pnr-report
+SYNTH_DESIGN=lut_gen`` with the same ``FLOW_WORK``, which writes
+``6_corners.rpt``.
 The machine was shared with several large Verilator builds, which left
 between 0 and 6 GB of memory free and put part of the router in swap. Global
 routing took 38 minutes, almost all of it in pin access. The first detailed
 routing iteration took 57 minutes and left 6,818 violations for the
-iterations that follow, and the second iteration was running when this was
-written. The figures after global routing come from the flow's own
+iterations that follow. The run was stopped by hand halfway through the
+second iteration (5,018 violations left), after 3 hours in all, to free the
+machine for the simulations of the same day, so no layout has finished. The figures after global routing come from the flow's own
 ``5_global_route.rpt`` with parasitics estimated from the global routes.
 
 Netlist tests
