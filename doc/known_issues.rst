@@ -23,9 +23,10 @@ Features not yet built
        and its hold across unit boundaries at the fast corner, which the
        fast-corner models now allow, has not been checked. One flat Yosys run
        of the whole build ran out of memory. The port-slack models ignore
-       input slew and output load. Of the units, only the LUT generator has
-       been laid out (see Layout in the sign-off document). The other units
-       have not been placed.
+       input slew and output load. No unit has a finished layout. The LUT
+       generator run was stopped in detailed routing on a loaded machine
+       (see Layout in the sign-off document), and the other units have not
+       been placed.
    * - Netlist test of the top level
      - No gate-level test of the top level was run. The smallest top level
        that keeps every unit is well over a million cells, which can be
