@@ -1,8 +1,27 @@
 TESTS += top_regs
+TOP_REGS_ARGS := +TEST=regs $(TOP_TB_RUN_FLAGS) +MAX_CYCLES=20000
 
 .PHONY: test-top_regs
 test-top_regs: $(TOP_TB_MACRO)
-	$(call top_tb_run,top_regs,$(TOP_TB_MACRO),+TEST=regs $(TOP_TB_RUN_FLAGS) +MAX_CYCLES=20000)
+	$(call top_tb_run,top_regs,$(TOP_TB_MACRO),$(TOP_REGS_ARGS))
+
+# The same test on a Macro harness that compiles no other test body, which
+# builds far quicker than the full harness. It is the mutant target of the
+# register block. It is not in make test, and make mutants runs it unmutated
+# before the rows.
+TOP_REGS_ONLY_DIR := $(TOP_TB_DIR)/only_regs
+TOP_REGS_ONLY_TB := $(TOP_REGS_ONLY_DIR)/Vozk_tb_top
+
+$(TOP_REGS_ONLY_TB): $(RTL_MACRO_F) $(wildcard rtl/*.sv) $(TOP_TB_SOURCES)
+	@mkdir -p $(TOP_REGS_ONLY_DIR)
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(TOP_TB_CFLAGS) --timescale 1ns/1ps '+define+OZK_TB_ONLY="regs"' \
+	  -f $(RTL_MACRO_F) -f dv/tb/top/ozk_tb_top.f --top-module ozk_tb_top -Mdir $(TOP_REGS_ONLY_DIR) \
+	  -o Vozk_tb_top $(TOP_TB_SPLIT) > $(TOP_REGS_ONLY_DIR).log 2>&1 \
+	  || { tail -40 $(TOP_REGS_ONLY_DIR).log; exit 1; }
+
+.PHONY: test-top_regs_only
+test-top_regs_only: $(TOP_REGS_ONLY_TB)
+	$(call top_tb_run,top_regs_only,$(TOP_REGS_ONLY_TB),$(TOP_REGS_ARGS))
 
 # C register header against the RTL package: offsets, interrupt bits and codes
 REGS_HEADER_DIR := $(BUILD)/regs_header

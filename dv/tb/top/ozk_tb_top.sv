@@ -275,6 +275,20 @@ module ozk_tb_top
 
   // Each test runs from its own initial block once test_start is set. The
   // count of blocks that took the name catches an unknown or doubled test.
+  // A build with OZK_TB_ONLY set to a test name (+define+OZK_TB_ONLY="regs")
+  // elaborates that one block, so the other test bodies are never compiled.
+`ifdef OZK_TB_ONLY
+  `define OZK_TB_TEST(NAME, CALL) \
+  if (NAME == `OZK_TB_ONLY) begin \
+    initial begin \
+      wait (test_start); \
+      if (test_name == NAME) begin \
+        tests_matched++; \
+        CALL; \
+      end \
+    end \
+  end
+`else
   `define OZK_TB_TEST(NAME, CALL) \
   initial begin \
     wait (test_start); \
@@ -283,6 +297,7 @@ module ozk_tb_top
       CALL; \
     end \
   end
+`endif
 
   `include "ozk_tb_checks.svh"
   `include "ozk_tb_registers.svh"
