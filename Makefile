@@ -30,6 +30,17 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -O3 --x-assign unique --x-init
   -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
   --threads 1 -j $(JOBS) -CFLAGS -O2 $(COVERAGE_FLAGS)
 
+# Verilator puts OBJCACHE in front of every compile. A one-line RTL change
+# alters few of the generated C++ files, so a rebuild or a mutant copy
+# recompiles the compile units that hold them and takes the rest from the
+# cache. Copies inherit CCACHE_DIR, so they share the cache of the tree that
+# started them. The sloppiness lets the precompiled headers be cached.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros
+endif
+
 TESTS :=
 TEST_FIRST :=
 include $(sort $(wildcard dv/mk/*.mk))
