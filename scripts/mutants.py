@@ -508,22 +508,39 @@ def clean_environment():
             if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
 
 
+def share_cache(cache):
+    """Points every copy at one compiler cache, unless the caller chose one."""
+    os.environ.setdefault("CCACHE_DIR", os.path.abspath(cache))
+
+
 # Mutant runs are built without coverage, which only slows their builds.
-def run_test(make, folder, test, jobs, timeout, log):
+def run_test(make, folder, test, jobs, timeout, log, recache=False):
+    """Returns the exit code (None on a time-out), the wall time and the CPU time of the make tree."""
+    environment = clean_environment()
+    if recache:
+        environment["CCACHE_RECACHE"] = "1"
     start = time.time()
     with open(log, "w") as handle:
         goals = test.split(",")
         process = subprocess.Popen(make.split() + ["--no-print-directory", "-C", folder, *goals, f"JOBS={jobs}",
                                                    "COVERAGE_FLAGS="],
                                    stdout=handle, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                                   start_new_session=True, env=clean_environment())
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            code = None
-    return code, time.time() - start
+                                   start_new_session=True, env=environment)
+
+        # wait4 gives the CPU time of make and every process it waited for
+        code = None
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                code = os.waitstatus_to_exitcode(status)
+                break
+            if time.time() - start > timeout:
+                os.killpg(process.pid, signal.SIGKILL)
+                pid, status, usage = os.wait4(process.pid, 0)
+                break
+            time.sleep(0.5)
+        process.returncode = code if code is not None else -signal.SIGKILL
+    return code, time.time() - start, usage.ru_utime + usage.ru_stime
 
 
 def build_broken(log):
@@ -560,23 +577,19 @@ def run(args):
 
     files = repository_files()
     os.makedirs(args.build, exist_ok=True)
+    share_cache(args.cache)
     workers = max(1, args.jobs // 2)
     pool = concurrent.futures.ThreadPoolExecutor(max_workers=workers)
 
-    # unmutated runs give the pass reference and the time limit
+    # Unmutated runs give the pass reference and the time limit. They run
+    # with CCACHE_RECACHE, so the limit comes from a full compile and the
+    # cache then holds every object of the target for its mutants.
     def baseline(test):
         folder = os.path.join(args.build, "base_" + test.replace(",", "+"))
         make_copy(files, folder)
-        code, elapsed = run_test(args.make, folder, test, 2, args.timeout, folder + ".log")
+        code, elapsed, cpu = run_test(args.make, folder, test, 2, args.timeout, folder + ".log", recache=True)
         shutil.rmtree(folder)
-        return test, code, elapsed
-
-    limits = {}
-    for test, code, elapsed in pool.map(baseline, sorted({row["test"] for row in live})):
-        if code != 0:
-            problems.append(f"{test} fails without a mutant, log {args.build}/base_{test.replace(',', '+')}.log")
-        else:
-            limits[test] = max(args.min_timeout, 5 * elapsed)
+        return test, code, elapsed, cpu
 
     def trial(row):
         folder = os.path.join(args.build, row["id"])
@@ -584,7 +597,7 @@ def run(args):
         make_copy(files, folder)
         target = os.path.join(folder, row["file"])
         write_mutated(target, target, row["line"], row["new"])
-        code, elapsed = run_test(args.make, folder, row["test"], 2, limits[row["test"]], log)
+        code, elapsed, cpu = run_test(args.make, folder, row["test"], 2, limits[row["test"]], log)
         if code is None:
             status = "time-out"
         elif code == 0:
@@ -594,20 +607,42 @@ def run(args):
         else:
             status = "killed"
         shutil.rmtree(folder)
-        return row, status, elapsed
+        return row, status, elapsed, cpu
 
-    for row, status, elapsed in pool.map(trial, [row for row in live if row["test"] in limits]):
-        row["status"] = status
-        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']} {row['class']} "
-              f"{row['test']}: {status} ({elapsed:.0f} s)")
-        if status == "survived" and row["waiver"]:
-            print(f"    waived: {row['waiver']}")
-        elif status == "survived":
-            problems.append(f"{row['id']} survived {row['test']}: add a test or prove it equivalent")
-        elif status == "no-build":
-            problems.append(f"{row['id']} does not build, remove the row and draw a replacement")
-        elif status == "time-out":
-            problems.append(f"{row['id']} ran past {limits[row['test']]:.0f} s without a result")
+    # Baselines start in the order of the units file, which lists the longest
+    # builds first. The rows of a target start as soon as its baseline passes.
+    order = list(units)
+    tests = sorted({row["test"] for row in live},
+                   key=lambda test: min(order.index(row["unit"]) for row in live if row["test"] == test))
+    limits = {}
+    baselines = {pool.submit(baseline, test) for test in tests}
+    pending = set(baselines)
+    while pending:
+        done, pending = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+        for future in done:
+            result = future.result()
+            if future in baselines:
+                test, code, elapsed, cpu = result
+                print(f"baseline {test}: exit {code} ({elapsed:.0f} s, {cpu:.0f} s CPU)", flush=True)
+                if code != 0:
+                    problems.append(f"{test} fails without a mutant, log {args.build}/base_{test.replace(',', '+')}.log")
+                    continue
+                limits[test] = max(args.min_timeout, 5 * elapsed)
+                pending |= {pool.submit(trial, row) for row in live if row["test"] == test}
+                continue
+            row, status, elapsed, cpu = result
+            row["status"] = status
+            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']} {row['class']} "
+                  f"{row['test']}: {status} ({elapsed:.0f} s, {cpu:.0f} s CPU)", flush=True)
+            if status == "survived" and row["waiver"]:
+                print(f"    waived: {row['waiver']}")
+            elif status == "survived":
+                problems.append(f"{row['id']} survived {row['test']}: add a test or prove it equivalent")
+            elif status == "no-build":
+                problems.append(f"{row['id']} does not build, remove the row and draw a replacement")
+            elif status == "time-out":
+                problems.append(f"{row['id']} ran past {limits[row['test']]:.0f} s without a result")
+    pool.shutdown()
     write_table(rows)
 
     counts = {name: sum(row["status"] == name for row in selected)
@@ -672,6 +707,7 @@ prove_parser.add_argument("--build", default="build/infra/mutants")
 run_parser = commands.add_parser("run")
 run_parser.add_argument("--build", default="build/infra/mutants")
 run_parser.add_argument("--make", default="make")
+run_parser.add_argument("--cache", default="build/ccache", help="compiler cache shared by the copies")
 run_parser.add_argument("--units", default="", help="comma-separated units instead of the joined ones")
 run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
 run_parser.add_argument("--timeout", type=float, default=1800)
