@@ -295,3 +295,26 @@ Weaknesses
        matches no point, but a range that an edit has moved onto other code
        is not detected, so the ranges must be checked when their files
        change.
+   * - Register-test harness outside ``make test``
+     - ``test-top_regs_only`` runs only as the unmutated run of ``make
+       mutants``, which fails if it does not pass. It compiles the same test
+       body as ``test-top_regs``, but a change that builds the full harness
+       and breaks only the single-test build (for example a test body that
+       relies on another entry's initial block) is found by ``make mutants``
+       and not by ``make test``. The random values of the test can differ
+       between the two harnesses (see Verification, Adding a test), so its
+       rows are killed by the same checks on other random data than
+       ``test-top_regs`` draws.
+   * - ccache in CI
+     - ``.ci/run`` does not yet install ccache, so CI compiles every mutant
+       copy from scratch. The results are the same, only slower.
+   * - Two compile units in the Macro harness
+     - With the compile jobs that ``make test`` gives it (``JOBS=2``,
+       ``FIRST_JOBS=4``), Verilator concatenates the 1.3 million lines of
+       fast C++ of the Macro harness into two compile units of about 650,000
+       lines. Its build then runs about two heavy compiles in parallel, and a
+       one-line RTL change recompiles at least one of them (779 s of
+       processor time against 1,721 s for the whole build, see Verification,
+       CI time). Built with ``--output-groups 8`` the harness took 1,782 s
+       of processor time, 3.5 % more. Its wall time could not be judged on
+       the loaded machine, so the option was not adopted.

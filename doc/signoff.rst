@@ -173,6 +173,23 @@ copy of the repository. It must pass, and five times its run time (at least
 applied to a fresh copy and its test target is run there. The result is
 written back to the status column.
 
+Copies and their builds run in parallel, ``JOBS / 2`` at a time with two
+compile jobs each. The unmutated runs start in the order of
+``dv/mutants/units.txt``, which lists the units with the longest builds
+first, and the mutants of a target start as soon as its unmutated run has
+passed. When ccache is installed, every copy compiles through one cache
+(``build/ccache``, or ``CCACHE_DIR`` if set). The unmutated run compiles
+every object afresh with ``CCACHE_RECACHE``, so its time limit is that of a
+full build, and it leaves its objects in the cache. A mutant then recompiles
+only the compile units whose generated C++ its line changes, which is every
+unit when the change reaches a model header. The runner prints the wall and
+CPU seconds of every unmutated run and every row.
+
+The register block's rows run ``test-top_regs_only``, the register test on
+a harness that compiles no other test body (see Verification,
+Top-level testbench). Its test body, field table, cycle limit and ``PASS``
+line are those of ``test-top_regs``.
+
 .. list-table:: Status
    :header-rows: 1
 

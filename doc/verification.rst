@@ -353,6 +353,18 @@ that is compiled out of the Small-cell build. Each entry becomes an initial
 block that waits for the end of the reset and runs its task if ``+TEST``
 matches. A name that matches no entry, or more than one, fails the run.
 
+A harness compiled with ``+define+OZK_TB_ONLY="<name>"`` elaborates the
+initial block of that one entry, so the task bodies of the other tests are
+never compiled. The test runs with the same task, checks and ``PASS`` line as
+on the full harness. Its random data, strobes and addresses can differ from
+those of the full harness, because Verilator seeds every process that uses
+process control from the shared random stream when it starts, and the full
+harness starts more of them. Most of the C++ of the full harness is test bodies, and
+the register test on a harness of its own (``make test-top_regs_only``,
+``build/top_tb/only_regs``) builds in about a third of the time. It is the
+mutant target of the register block, and ``test-top_regs`` stays in ``make
+test`` on the full harness.
+
 The make rule is one line in a file of ``dv/mk``. For an identification test
 it is ``$(eval $(call identify_rule,<name>,<cycle limit>))`` in
 ``dv/mk/top_identify.mk``, which registers ``test-identify_<name>`` with
@@ -2062,6 +2074,130 @@ CI step                     Run time
                             Formal proofs, Results). It runs in the background
                             beside ``make test``. Each proof is limited to
                             600 s.
-``make mutants``            1,230 s in the last full CI run. Mutant runs are
-                            now built without coverage.
+``make mutants``            1,649 s with ``JOBS=4`` on a loaded machine (see
+                            CI time). Mutant runs are built without coverage.
 ==========================  ==================================================
+
+CI time
+-------
+
+The specification asks CI to aim at half an hour. The two longest steps are
+``make test``, whose top-level tests wait for the Macro and Small-cell
+harness builds that it starts first, and ``make mutants``, which builds and
+runs the test target of every row in its own copy of the repository.
+
+Every simulation build compiles its generated C++ through ccache when ccache
+is installed, with the cache in ``build/ccache``. Verilator concatenates the
+generated files into a few compile units, so a one-line RTL change
+recompiles the units whose C++ it changes, or every unit when it reaches a
+model header. CI starts from a fresh clone with an empty cache, so there the
+cache serves the mutant rows. In a working tree it also serves every
+rebuild.
+
+The figures below were taken on the shared 8-core machine at a load average
+of 16 to 28, two to three times its core count. The wall times are therefore
+longer than on an idle machine, and the processor times (user and system,
+of the build and everything it started) are the figures to compare.
+
+.. list-table:: Harness builds
+   :header-rows: 1
+
+   * - Build
+     - Make target
+     - Wall
+     - Processor
+   * - Macro harness, coverage on, empty cache
+     - ``make JOBS=2 FIRST_JOBS=4 build/top_tb/macro/Vozk_tb_top`` with
+       ``CCACHE_RECACHE=1``
+     - 1,340 s
+     - 1,721 s
+   * - Macro harness after a one-line RTL change (``M26`` applied to a copy
+       that shares the cache)
+     - the same, without ``CCACHE_RECACHE``
+     - 718 s
+     - 779 s
+   * - Register-test harness, coverage off, build and simulation
+     - ``test-top_regs_only``, the unmutated run in ``make JOBS=4 mutants``
+     - 201 s
+     - 248 s
+
+``FIRST_JOBS=4`` gives the harness the compile jobs that ``make test`` gives
+it on 8 cores. ``make JOBS=4 mutants`` took 1,649 s of wall time and 3,495 s
+of processor time for all 30 rows, starting from an empty cache. The table
+gives the processor time of each unit as the runner prints it.
+
+.. list-table:: Mutant runs (``make JOBS=4 mutants``)
+   :header-rows: 1
+
+   * - Unit
+     - Rows
+     - Test targets
+     - Unmutated run
+     - Rows, sum
+     - Total
+   * - regs
+     - 3
+     - ``test-top_regs_only``
+     - 248 s
+     - 498 s
+     - 746 s
+   * - seq
+     - 2
+     - ``test-seq_unit``
+     - 297 s
+     - 221 s
+     - 518 s
+   * - actuator
+     - 6
+     - ``test-actuator_bitexact``, ``test-actuator_taps``,
+       ``test-actuator_swap``, ``test-actuator_limit``
+     - 106 s
+     - 353 s
+     - 459 s
+   * - observation
+     - 4
+     - ``test-observation_unit``, ``test-observation_align``
+     - 363 s
+     - 252 s
+     - 615 s
+   * - solver
+     - 3
+     - ``test-solver_unit``, ``test-fp_unit``
+     - 140 s
+     - 175 s
+     - 315 s
+   * - correlator
+     - 3
+     - ``test-correlator_unit``
+     - 136 s
+     - 113 s
+     - 249 s
+   * - ilc
+     - 3
+     - ``test-ilc_unit``
+     - 82 s
+     - 95 s
+     - 177 s
+   * - bank_mgr
+     - 3
+     - ``test-actuator_bank``
+     - 83 s
+     - 117 s
+     - 200 s
+   * - lut_gen
+     - 2
+     - ``test-lut_gen_unit``
+     - 74 s
+     - 30 s
+     - 104 s
+   * - bin_fit
+     - 1
+     - ``test-bin_fit_unit``
+     - 75 s
+     - 30 s
+     - 105 s
+
+Outside the register block a row costs 15 to 71 % of its unmutated run
+(``M18``, whose mutated C++ is the same as the original, 10 %). The register
+rows cost 53 and 57 % (``M26``, ``M25``) and 91 % (``M27``), because their
+lines change C++ in most of the compile units of the harness.
