@@ -305,9 +305,6 @@ Weaknesses
        between the two harnesses (see Verification, Adding a test), so its
        rows are killed by the same checks on other random data than
        ``test-top_regs`` draws.
-   * - ccache in CI
-     - ``.ci/run`` does not yet install ccache, so CI compiles every mutant
-       copy from scratch. The results are the same, only slower.
    * - Two compile units in the Macro harness
      - With the compile jobs that ``make test`` gives it (``JOBS=2``,
        ``FIRST_JOBS=4``), Verilator concatenates the 1.3 million lines of

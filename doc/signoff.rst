@@ -981,7 +981,7 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` installs the Debian packages that the build uses (make, g++,
-perl, coreutils, git) and the pinned Python packages scipy 1.16.3, py3gpp
+perl, coreutils, git, ccache) and the pinned Python packages scipy 1.16.3, py3gpp
 0.6.0 and importlib-resources 7.1.0. It checks that Verilator,
 verilator_coverage, slang, Verible, Yosys, SymbiYosys with its solvers and
 the other tools are on the path. ``make lint``, ``make elab`` and ``make
