@@ -177,6 +177,7 @@ module ozk_obs_capture
   logic [WATCHDOG_W-1:0] clocks_r;
   logic watchdog_hit;
   logic completing;
+  logic failing;
   logic rejects_over;
   logic writes_idle;
   logic reading;
@@ -204,8 +205,10 @@ module ozk_obs_capture
   assign y_start = start_rep || mode_r == CAP_MODE_LIVE
       && (start_shot && orx_wait_init_r == '0 || orx_wait_r == WAIT_W'(1));
 
+  // Stop both streams on a fail, as on an abort, and drop a half-packed word,
+  // because it would otherwise complete and be written after o_busy has fallen.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || state_r == ST_IDLE || i_abort) begin
+    if (!i_rst_n || state_r == ST_IDLE || i_abort || failing) begin
       x_active_r <= 1'b0;
       y_active_r <= 1'b0;
       orx_wait_r <= '0;
@@ -465,6 +468,9 @@ module ozk_obs_capture
       decide && reasons == '0 &&
       (accepted_next == (MAX_LOG2_L + 1)'(1 << log2_l_r) || mode_r == CAP_MODE_LIVE));
 
+  assign failing = state_r != ST_IDLE && state_r != ST_DRAIN && !completing
+      && (rejects_over || watchdog_hit);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= ST_IDLE;
@@ -624,6 +630,11 @@ module ozk_obs_capture
   a_write_not_overrun :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       wr_req_r && !i_wr_gnt |-> !(add_pipe_r[ADD_DELAY-1] || ref_issue));
+
+  // a capture may start on the first clock o_busy is low
+  a_idle_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_IDLE |-> !x_active_r && !y_active_r && writes_idle);
 
   a_read_not_overrun :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
