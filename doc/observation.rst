@@ -146,6 +146,12 @@ reject limit of ``i_cap_cfg`` and the delay of ``i_align`` are latched on the
 start clock. ``o_cap_busy`` rises on the clock after the start and falls when
 the capture has ended and its last memory request is granted.
 
+``i_cap_start`` must be raised only while ``o_cap_busy`` is low, and an
+assertion checks this. A new capture can be started on the first clock that
+``o_cap_busy`` is low, because by then no pair of the previous capture is
+being taken and no word of it is being packed, added or waiting for its slot
+(assertion ``a_idle_quiet``).
+
 ORx samples arrive at 14 bits, and in the Small-cell build the top places the
 10-bit samples in the upper bits. The ORx pairs, the chain tap, the playback
 position and ``o_steer_ready`` are
@@ -326,6 +332,10 @@ comes 2 clocks after the decision that exceeded the limit. The watchdog counts
 in every state, so a capture that has not ended before raises ``o_cap_fail``
 exactly ``CAP_WATCHDOG + 2`` clocks after the ``i_cap_start`` clock.
 ``i_cap_abort`` ends a capture without done or fail.
+
+A fail or an abort stops both streams at once. The pairs of a word that is
+not yet complete are dropped, and the complete words are still written before
+``o_cap_busy`` falls, to the non-committed OBS bank or to REF.
 
 Alignment estimation
 --------------------
@@ -852,7 +862,9 @@ The unit test (``make test-observation_unit``) drives the unit from a Python
 model in ``dv/tb/observation``. Expected values come from the model, and the
 simulation supplies only the observed values. Every grant, request and read
 of every client is logged and checked against the slot map, the read latency,
-the contents of a memory model and the 11-clock background bound.
+the contents of a memory model and the 11-clock background bound. A grant to
+either capture client, or a pair on ``o_rep``, while ``o_cap_busy`` is low
+fails the test.
 The RAM wrapper is tested on its macro tiling by ``make test-observation_ram``
 with behavioral stand-ins for the fakeram macros, which scramble their output
 on every clock without an access.
@@ -870,6 +882,9 @@ watchdog            playback stops, CAP_WATCHDOG = 1,500                       E
 reference           N = 8,192, slot strobe start, invalid pairs                8,192 REF samples exact
 live retake         tap gap in the first shot                                  retaken, REF and OBS exact
 abort               abort during an averaged capture                           no done or fail
+fail restart        watchdog trips on each pair of the first word of an        ERR_CAP_WATCHDOG on time,
+                    averaged capture, and a reference capture is started       1,024 REF samples exact
+                    within two clocks of ``o_cap_busy`` falling
 averaged stream     N = 4,096, L = 4, D = 11, fraction 0.6, ORx noise          alignment NMSE -66.7 dB
 live stream         N = 2,048, D = 37, fraction 0.3                            alignment NMSE -71.5 dB
 slip, sum           N = 1,024, L = 8, D unknown, ORx delay steps by one        2 kept, 4 slips, ERR_CAP_REJECTS

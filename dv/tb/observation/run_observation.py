@@ -18,6 +18,7 @@ GAP_CLOCKS = 16
 DECIDE_DELAY = 12
 READ_LATENCY = 2
 BACKGROUND = {7, 8}
+CAPTURE_CLIENTS = {1, 2}
 ERR_CAP_REJECTS, ERR_CAP_WATCHDOG = 5, 6
 OVERRANGE, GAP, BLANKING, SLIP = range(4)
 SAMPLE_RATE = 614.4e6
@@ -165,7 +166,8 @@ def run_sim(sim, workdir, test, args):
 
 def read_events(workdir):
     events = {"done": [], "fail": [], "decide": [], "first": [], "base": None, "end": None,
-              "cond_start": None, "align_start": None, "align": [], "search": [], "again": None}
+              "cond_start": None, "align_start": None, "align": [], "search": [], "again": None,
+              "busy": [], "rep_idle": []}
     for line in (workdir / "events.txt").read_text().split("\n"):
         fields = line.split()
         if not fields:
@@ -202,8 +204,30 @@ def memory_samples(memories, mem, count):
     return np.array(out_i), np.array(out_q)
 
 
+def busy_at(workdir):
+    """o_cap_busy on a clock, from its logged changes."""
+    changes = []
+    for line in (workdir / "events.txt").read_text().split("\n"):
+        fields = line.split()
+        if fields and fields[0] == "busy":
+            changes.append((int(fields[1]), int(fields[2])))
+        elif fields and fields[0] == "rep_idle":
+            raise Failure(f"o_rep shows a pair at clock {fields[1]} while o_cap_busy is low")
+
+    def busy(clock):
+        value = 0
+        for changed, level in changes:
+            if changed > clock:
+                break
+            value = level
+        return value
+    return busy
+
+
 def check_grants(workdir):
-    """Slot map, one access per memory and clock, read latency and data, background wait."""
+    """Slot map, one access per memory and clock, read latency and data, background wait,
+    capture requests granted only while the capture is busy."""
+    busy = busy_at(workdir)
     contents = {}
     pending_reads = {}
     first_request = {}
@@ -225,6 +249,8 @@ def check_grants(workdir):
             check((client, write) in SLOT_MAP.get((mem, slot), set()),
                   f"client {client} {'write' if write else 'read'} of memory {mem} in slot {slot}")
             check((clock, mem) not in per_clock, f"two accesses to memory {mem} at clock {clock}")
+            check(client not in CAPTURE_CLIENTS or busy(clock),
+                  f"capture client {client} granted at clock {clock} while o_cap_busy is low")
             per_clock[(clock, mem)] = client
             if client in BACKGROUND and client in first_request:
                 worst_wait = max(worst_wait, clock - first_request.pop(client))
@@ -634,6 +660,64 @@ def test_abort(sim, workdir, rng):
     check(len(events["first"]) == 2, f"{len(events['first'])} repetitions started before the abort")
     check_grants(workdir)
     return "abort: capture ended without done or fail, memory requests completed"
+
+
+def test_fail_restart(sim, workdir, rng):
+    """Watchdog fail on each pair of the first word, and a reference capture at once after it."""
+    lines = []
+    for offset in range(4):
+        sub = workdir / f"pair{offset}"
+        sub.mkdir(parents=True, exist_ok=True)
+        lines.append(fail_restart_case(sim, sub, rng, offset))
+    return f"fail and restart, watchdog on pairs 0 to 3 of the first word: {'; '.join(lines)}"
+
+
+def fail_restart_case(sim, workdir, rng, offset):
+    n = 1024
+    cap_at = 8
+    again_clocks = n // 2 + 100
+    probe = Stimulus(200 + again_clocks)
+    playback_stimulus(probe, n, start=3, index0=2)
+    reps, _, _, _ = model_averaged(probe, cap_at, n, 1, 0, 255, 0, None)
+    first = reps[0]["first"]
+
+    # the watchdog trips on the pair of the given offset, counted from the start clock
+    watchdog = first - cap_at + offset
+    fail_at = cap_at + watchdog + 2
+    clocks = fail_at + 2
+    stim = Stimulus(clocks + again_clocks)
+    playback_stimulus(stim, n, start=3, index0=2)
+    orx_from_playback(stim, band_limited(n, rng), 0.5, 0.0, rng, 1.0)
+    x = band_limited(2 * stim.clocks, rng)
+    xi, xq = quantize(x, REF_FULL, 16)
+    for t in range(stim.clocks):
+        for lane in (0, 1):
+            stim.tap[t, lane] = (xi[2 * t + lane], xq[2 * t + lane])
+    stim.tap_valid[:] = 1
+    stim.write(workdir / "stim.hex")
+    run_sim(sim, workdir, "fail_restart", {
+        "log2_n": 10, "log2_l": 0, "mode": 1, "clocks": clocks, "cap_at": cap_at, "settle": 0,
+        "watchdog": watchdog, "limit": 255, "blank": 0, "chain": 1, "again": again_clocks,
+        "again_at": 0, "again_mode": 0, "again_watchdog": 100000, "dump": n // 8})
+    events = read_events(workdir)
+    base = events["base"]
+    check([c - base for c, _ in events["first"]] == [first + 1], f"repetition starts {events['first']}")
+    check(len(events["fail"]) == 1, f"fail events {events['fail']}")
+    clock, err, _ = events["fail"][0]
+    check(err == ERR_CAP_WATCHDOG and clock - base == fail_at,
+          f"watchdog fail at {clock - base} code {err}, expected {fail_at}")
+
+    # the reference capture starts within two clocks of o_cap_busy falling
+    falls = [c for c, level in events["busy"] if not level and c > clock]
+    check(falls and events["again"] - falls[0] <= 2, f"busy fell at {falls[:1]}, restart at {events['again']}")
+    check(len(events["done"]) == 1, f"done events {events['done']}")
+    t0 = model_live_start(stim, clocks, False)
+    ref, _ = live_samples(stim, t0, n, 0)
+    got_i, got_q = memory_samples(read_dump(workdir, n // 8), 0, n)
+    bad = np.nonzero((got_i != ref[:, 0]) | (got_q != ref[:, 1]))[0]
+    check(len(bad) == 0, f"fail restart: {len(bad)} REF samples differ, first {bad[:4]}")
+    check_grants(workdir)
+    return f"pair {offset} busy for {falls[0] - clock} clocks after the fail, REF exact"
 
 
 def conditioned(workdir, n):
@@ -1637,6 +1721,7 @@ TESTS = {
     "slip_threshold": test_slip_threshold,
     "half_sample": test_half_sample,
     "live_slip": test_live_slip,
+    "fail_restart": test_fail_restart,
 }
 
 ALIGN_TESTS = {

@@ -172,6 +172,7 @@ module tb_observation;
   int again_clocks = 0;
   int again_at = -1;
   int again_mode = -1;
+  int again_watchdog = 0;
 
   logic [STIM_W-1:0] stim[MAX_CLOCKS];
   logic [PRELOAD_W-1:0] preload[MAX_PRELOAD];
@@ -217,8 +218,17 @@ module tb_observation;
   end
 
   // capture and stream events
+  logic busy_seen = 1'b0;
+
   always @(posedge clk) begin
     if (rst_n && event_file != 0) begin
+      if (cap_busy != busy_seen) begin
+        $fwrite(event_file, "busy %0d %0d\n", cycle, cap_busy);
+      end
+      busy_seen <= cap_busy;
+      if (rep.valid && !cap_busy) begin
+        $fwrite(event_file, "rep_idle %0d\n", cycle);
+      end
       if (cap_done) begin
         $fwrite(event_file, "done %0d %0d\n", cycle, obs_bank);
       end
@@ -372,6 +382,7 @@ module tb_observation;
     void'($value$plusargs("again=%d", again_clocks));
     void'($value$plusargs("again_at=%d", again_at));
     void'($value$plusargs("again_mode=%d", again_mode));
+    void'($value$plusargs("again_watchdog=%d", again_watchdog));
 
     cap_cfg = '0;
     align   = '0;
@@ -491,10 +502,11 @@ module tb_observation;
       if (align_update.value.known) align = align_update.value;
     end
 
-    // a second capture with the alignment just found
+    // second capture, after the alignment or straight after the first
     if (again_clocks > 0) begin
       $fwrite(event_file, "again %0d\n", cycle + 1);
       if (again_mode >= 0) cap_mode = cap_mode_e'(again_mode);
+      if (again_watchdog > 0) cap_cfg.watchdog = 32'(again_watchdog);
       for (int line = clocks; line < clocks + again_clocks; line++) begin
         drive(line);
         cap_start <= line == clocks + again_at;
