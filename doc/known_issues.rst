@@ -255,14 +255,20 @@ Weaknesses
        reaches. The ones traced are driven by output bits that their source
        unit ties to a constant. The rest have not been traced one by one.
    * - OBS write after a failed capture
-     - In ``make test-formal_sva``, built without coverage, an ORx word
-       completed two clocks after an averaged capture failed. It passed
-       through the add pipeline and was written to OBS after that capture had
-       ended, and the first REF word of a reference capture started in the
-       meantime met the pending write, so ``a_write_not_overrun`` of
-       ``ozk_obs_capture`` fired (clock 223,307 of seed 7). The build with
-       coverage draws a different random stream and passes. No test aims at
-       this case, and the capture RTL is not changed.
+     - A watchdog fail on one of the first pairs of a word left the stream of
+       the capture running, so ``o_cap_busy`` fell while that word was still
+       being packed. It was written to OBS after the capture had ended, and in
+       ``make test-formal_sva`` built without coverage its write met the first
+       REF write of a capture started at once (``a_write_not_overrun`` of
+       ``ozk_obs_capture`` at clock 223,307 of seed 7). A fail now stops both
+       streams as an abort does, and ``a_idle_quiet`` checks that an idle
+       controller takes no pair and has no word in flight. The case
+       ``fail restart`` of ``make test-observation_unit`` fails on the old
+       RTL. The top level could not reach the overrun, because the sequencer
+       starts a capture after a failed one only once it has unwound the job,
+       which by its state sequence takes at least nine clocks after
+       ``o_cap_busy`` falls. No top-level test aims at this, and
+       ``a_idle_quiet`` is checked in simulation only.
    * - Correlator timed in parts
      - The correlator is timed with a model of its tile, and the tile with
        the model of the wide lane in all 64 lanes. The narrow lane shape is
