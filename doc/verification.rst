@@ -835,7 +835,6 @@ initial state is the subject of the reset tests.
 Tests
 ~~~~~
 
-<<<<<<< HEAD
 ======================  ========================================================================
 Test                    Stimulus and checks
 ======================  ========================================================================
@@ -1032,6 +1031,19 @@ identify_abort_armed    After a reference commit (N = 2,048, MARGIN = 0xFFFF, ST
                         theta and one traffic period must be as before the jobs. For the TRACK,
                         every DAC pair of the traffic period that follows the ABORT write must
                         also match, so the withdrawn candidate never reached the output.
+live_slip               An IDENTIFY commits a set (N = 2,048, L = 4, K = 4, 40 dB ORx SNR) and
+                        CAP_REJECT_LIMIT is set to 3. A MONITOR and, after a PA step of 0.1 dB
+                        and 1 degree, a TRACK then run without a slip. CAP_REJECTS is read
+                        between the status polls and must stay zero in every live capture,
+                        MONITOR must end with ERR_NONE and TRACK with ERR_NONE or
+                        ERR_NOT_BETTER. The ORx is then one sample late from the first status
+                        poll that shows PHASE_CAPTURE of a MONITOR, PHASE_CAPTURE of a TRACK and
+                        PHASE_TRIAL of a TRACK. Each job must end with ERR_CAP_REJECTS,
+                        JOB_ERROR and one log entry in PHASE_CAPTURE, PHASE_CAPTURE and
+                        PHASE_VERIFY, count four slip rejections and no other in CAP_REJECTS,
+                        and keep the live set as in identify_blanking, the last with its
+                        candidate not committed. The MONITOR must leave the live NMSE registers
+                        unchanged and raise no NMSE alarm.
 monitor_delay           IDENTIFY as in identify_linear but at 60 dB ORx SNR, then MONITOR with
                         the ORx delay and the programmed D set even (94) and odd (95). Each
                         MONITOR must end with ERR_NONE. The live NMSE registers must agree
@@ -1084,253 +1096,6 @@ track_timeout           IDENTIFY to a commit (L = 1, K = 2), then TRACK with ``M
                         move by 6, and the live selection, bank states, owners, theta and one
                         traffic period must be as before.
 ======================  ========================================================================
-=======
-=====================  ========================================================================
-Test                   Stimulus and checks
-=====================  ========================================================================
-identify_linear        IDENTIFY with the linear law, N = 2,048, L = 8, K = 6, gamma = 1/Jmax,
-                       40 dB ORx SNR. It must commit bank 0. The candidate NMSE registers
-                       must agree within 0.1 dB with the model's NMSE of the verification
-                       capture, read through the capture window and aligned with the
-                       programmed D, fraction and c. The live NMSE registers must agree within
-                       0.5 dB with the NMSE at the PA output while the baseline plays yd. The
-                       closed-loop NMSE of the PA output in traffic against the chain input at
-                       the plant's true delay (the forward latency) must be -40 dB or better,
-                       and the best lag must be zero. ACLR at +-100 MHz is printed.
-identify_gain          The same with the instantaneous-gain law (beta = 0.75).
-identify_bitexact      IDENTIFY with N = 2,048, L = 8, K = 6. The shadow LUTs are read through
-                       the LUT window during the verification capture and must equal the
-                       model's LUT generator applied to the committed theta. Traffic after
-                       the commit must equal the bit-exact actuator model with those LUTs on
-                       every pair, and its NMSE against the double-precision model must be
-                       -60 dB or better.
-identify_selection     The first IDENTIFY after reset, as above. Every DAC pair is classed as
-                       bypass of yd, candidate output of yd (bit-exact model, cyclic history)
-                       or neither. No pair mixes the two in its lanes, traffic before the job
-                       is bypass, the baseline is bypass, the candidate starts at yd pair 0 (a
-                       repetition start) and no bypass pair follows it. At most 8 pairs of
-                       neither kind are allowed at the return to traffic, where the tap line
-                       still holds playback samples.
-identify_rollback      IDENTIFY to a commit (L = 2, K = 6), then IDENTIFY with MARGIN = 0xFFFF.
-                       The second job must end with ERR_NOT_BETTER and JOB_ERROR, log
-                       ERR_NOT_BETTER in
-                       PHASE_DECIDE, leave bank 0 live and committed with its theta unchanged,
-                       and leave one period of traffic output bit for bit as before.
-identify_diverge       Memoryless PA of gain 1.6, 60 dB SNR, N = 2,048, L = 4, K = 5, MARGIN of
-                       0 dB, three jobs with gamma = 1.5, 3 and 5 over Jmax. A rerun of the update pass
-                       shows as a PHASE_UPDATE lasting more than 3N/4 + 100 clocks in one
-                       iteration. 1.5/Jmax must run no rerun and 3/Jmax exactly one, both end
-                       without ERR_DIVERGED and with a candidate NMSE below -35 dB. 5/Jmax
-                       must end with ERR_DIVERGED logged and the live set and its theta
-                       unchanged.
-identify_abort         A reference IDENTIFY (N = 2,048, L = 1, K = 4, MARGIN of 0 dB) records
-                       the phases it passes through. ABORT is then written in each of them in turn. Each
-                       job must end with ERR_ABORTED and JOB_ERROR, with bank 0 live and
-                       committed, its theta unchanged and the traffic output as before. Then
-                       a MONITOR written during a capture must answer PSLVERR and log
-                       ERR_BUSY while the job completes. Back-to-back capture window reads
-                       during an IDENTIFY must see at most 14 wait states and leave the job
-                       within 10% of the reference clock count. A timer MONITOR on chain 1
-                       between REF_CAPTURE and IDENTIFY with USE_REF must leave chain 0's REF.
-                       An APB load of a unity LUT must survive a timer TRACK (skipped) and a
-                       commanded TRACK (ERR_OWNED_STORE), and VERIFY must then score the load
-                       within 2 dB of the bypass NMSE. An ABORT in PHASE_DECIDE or later may
-                       meet a job that has already finished, so there only the end state
-                       (trial idle, no job owning the chain) is checked.
-identify_average       Two IDENTIFY jobs with N = 2,048, L = 4, K = 1, aborted in PHASE_TRIAL so
-                       that OBS keeps the baseline capture, with D even (94) and odd (95). In
-                       the second, overrange is forced on the ORx pair predicted to be the last
-                       of repetition 1. The committed OBS bank must equal, sample by sample,
-                       the sum of the first L clean repetitions of the logged ORx stream at the
-                       16-clock gap cadence, and the overrange must have hit the last pair of
-                       a rejected repetition. The live NMSE registers must agree within 0.1 dB
-                       with the model's NMSE of the same capture at the programmed D.
-identify_clocks        IDENTIFY with N = 8,192, K = 8, L = 16 and the alignment left unknown
-                       (ORx delay 43, fraction 0.37, gain 0.83 at -47 degrees, the default
-                       search window). It must commit, and both the testbench's count from
-                       the JOB_CMD access to the interrupt and JOB_CLOCKS must be at most
-                       800,000. ``CH_ALIGN_*`` must then read ``KNOWN``, a delay within 0.005
-                       samples of the loop delay and a c within 0.2 % of 1/g. The loop delay
-                       is ``2 (ACT_LATENCY - 1)`` plus the ORx delay and fraction plus the
-                       plant's true delay tau, and g is the plant's gain, both defined
-                       below the table.
-identify_align_sweep   Linear memoryless PA, N = 2,048, K = 1, L = 1, window of lags 86 to
-                       101. Twenty IDENTIFY jobs with the ORx fraction at 0, 0.05, ..., 0.95,
-                       each aborted in its update pass, must each leave ``KNOWN`` set and a
-                       delay within 0.005 samples of the plant's. With the window at lags 90
-                       to 105 and fraction 0, a loop delay of 90 or 105 must be found, and 89
-                       or 106 must end the job with ``ERR_OUT_OF_WINDOW`` and JOB_ERROR, log it
-                       in PHASE_ALIGN, run no update pass, clear ``KNOWN`` and leave bypass
-                       live.
-identify_noise_gain    ORx blanked to noise alone (about 104 LSB RMS per component), N = 8,192,
-                       alignment programmed, every capture check at its reset value. For L =
-                       1, 2, ..., 64 an IDENTIFY is aborted after its first capture and both
-                       OBS banks are read through the capture window. The bank with the
-                       larger energy holds the L repetitions (the other holds L - 1, or
-                       nothing after the first job), and its power divided by L squared must
-                       be 10 log10(L) within 0.5 dB below the power of the L = 1 capture.
-identify_auto_step     N = 2,048, L = 4, alignment unknown, ``AUTO_STEP`` set, K = 1. Two
-                       jobs with ``CH_ALIGN_STEP`` at 0 and at 3/Jmax are aborted at the
-                       first phase shown after the update pass, before the baseline capture
-                       writes OBS. ``CH_ALIGN_STEP`` must equal 2/(Jmin + Jmax) within the
-                       quantization of Jmin and Jmax (Q4.12) and of the step (Q3.13). Jmin
-                       and Jmax are computed from the committed OBS bank and REF at the
-                       estimated delay and fraction with the arithmetic of the gain pass:
-                       the scaled OBS sums through the Farrow with its integer weights,
-                       rounded half up to Q2.16 and saturated, the actuator CORDIC on y_norm
-                       and on REF, and the threshold on the REF magnitude. The quotient and
-                       the normalization by ``|c| = E/|S|`` are taken exactly, because the
-                       observation document gives no rounding for them.
-identify_align_loop40  As ``identify_clocks`` with N = 2,048, L = 8, K = 6, gamma = 1/Jmax. It
-                       must commit, and the closed-loop NMSE in traffic at the plant's true
-                       delay must be -40 dB or better, with the best integer lag at zero.
-                       ACLR, the NMSE at zero fraction and the fractional lag measured on the
-                       PA output are printed for information.
-identify_align_loop20  The same at 20 dB ORx SNR with L = 64. Its closed-loop NMSE at the
-                       plant's true delay must be at most 3 dB above that of a 40 dB run made
-                       by the same target.
-identify_peak_full     As ``identify_align_loop40`` with ``AUTO_STEP``, the traffic file
-                       rescaled so that its largest magnitude is 32767 and the PA saturation
-                       raised to 2.0 so that the peaks can pass. The correlator's saturation
-                       count must read zero and the closed loop at the plant's true delay
-                       must reach -40 dB.
-identify_peak_backoff  The same with the largest magnitude 20 dB below full scale.
-identify_step_bound    The memoryless PA of ``identify_diverge`` with gamma = 1.9/Jmax and
-                       2.5/Jmax. Neither may log ``ERR_DIVERGED``. The number of update reruns
-                       and the iteration of the first must equal those of the model's
-                       ``run_ilc`` on the same PA (none at 1.9/Jmax, one in iteration 2 at
-                       2.5/Jmax).
-identify_overrange     IDENTIFY with N = 2,048, L = 4, K = 1, aborted in PHASE_TRIAL. Overrange
-                       is forced on lane 0 of pair 515 of repetition 1 and on lane 1 of the
-                       last pair of repetition 2 of the baseline capture. The committed OBS
-                       bank must equal, sample by sample, the sum of repetitions 0, 3, 4 and 5
-                       of the logged ORx stream, each forced pair must land where planned,
-                       CAP_REJECTS must count two overrange rejections and no other, and the
-                       live NMSE registers must agree within 0.1 dB with the model's NMSE of
-                       the capture.
-identify_blanking      A reference IDENTIFY commits bank 0 (L = 1, K = 2). With
-                       CAP_REJECT_LIMIT = 3 and L = 2 the ORx is then blanked from the first
-                       PHASE_CAPTURE, and in a second job the PA output drops by 40 dB from
-                       PHASE_BASELINE. Each job must end with ERR_CAP_REJECTS, JOB_ERROR and
-                       one log entry in the phase of the failed capture, with CAP_REJECTS
-                       counting four blanking rejections and no other, and leave the live
-                       selection, the bank states and owners, the theta of bank 0 and one
-                       period of traffic output as they were. The blanked job must end between
-                       3 (N/2 + 16) + N/2 and 4 (N/2 + 16) + N/2 + 768 clocks after the
-                       blanking, which brackets the decision of the fourth rejected repetition.
-identify_slip          The capture of identify_overrange with the ORx one sample late for
-                       repetition 1 only, the step and its return placed in the gaps. OBS must
-                       be the sum of repetitions 0, 2, 3 and 4, and CAP_REJECTS must count one
-                       slip and no other rejection. After a reference commit, with
-                       CAP_REJECT_LIMIT = 3 and L = 1, the ORx delay steps by one sample when
-                       PHASE_TRIAL is seen, and in a second job when the first update pass
-                       starts. The jobs must end with ERR_CAP_REJECTS logged in PHASE_VERIFY
-                       and in PHASE_CAPTURE of the next iteration, with four slip rejections
-                       in CAP_REJECTS, the live set kept as in identify_blanking and the
-                       candidate not committed.
-identify_narrowband    After a reference commit the chain carries a 9.6 MHz tone of amplitude
-                       0.25 (``corner_cases.py``), for which every basis column is a multiple
-                       of x. With SOLVER_LOADING and SOLVER_COND_LIMIT at their reset values
-                       the model's pivot-ratio estimate is 7.5e6, so IDENTIFY must end with
-                       ERR_CONDITION (or ERR_PIVOT) logged in PHASE_SOLVE and keep the live
-                       set. CAP_SLIP_COHERENCE is 0xFFFF, because lags 0 and 1 of a tone
-                       correlate equally and the slip check would decide on noise.
-identify_job_errors    After a reference commit (L = 1, K = 2), with K = 1 and CAP_REJECT_LIMIT
-                       = 3, ORx valid drops on 1% of the clocks from PHASE_BASELINE on, and
-                       the job must end with ERR_CAP_REJECTS in PHASE_BASELINE and four gap
-                       rejections. With SOLVER_NORM_LIMIT at 1e-10 the next must end with
-                       ERR_NORM in PHASE_SOLVE. Both must keep the live set as in
-                       identify_blanking. Then ILC_INIT_GAIN of 0xFFFF, a zero step and a
-                       zero margin make u* the clipped 8 yd, so the LUT values saturate.
-                       CH_LUT_SAT_COUNT must be nonzero and the set verified and committed.
-identify_swap_strobe   After a reference commit, CH_CTRL.DPD_EN is cleared and set 34 times,
-                       each write completing between 8 clocks before and 8 clocks after a slot
-                       strobe at the chain port. Every DAC pair is classed as bypass or bank
-                       from its lanes of at least 1,024 in abs(I) + abs(Q). No pair may mix the
-                       two, every flip must start at a strobe pair, and one arm latency must
-                       explain every flip.
-identify_slip_half48,  IDENTIFY with its own alignment estimate (16 lags), N = 2,048, L = 4,
-identify_slip_half50   K = 1, at a loop fraction of 0.48 or 0.50, with the ORx one sample late
-                       for repetition 1 of the baseline. OBS must be the sum of repetitions 0,
-                       2, 3 and 4 and CAP_REJECTS must count one slip, so no good repetition is
-                       rejected and the slipped one is not accepted.
-identify_abort_phases  IDENTIFY with the alignment estimate, TRACK, REF_CAPTURE and MONITOR
-                       are each run once to record their phases, and then aborted in each of
-                       them (N = 2,048, L = 1, K = 2, MARGIN = 0xFFFF so that no candidate
-                       wins, STROBE_TIMEOUT = 20,000). The clocks from the edge that completes
-                       the ABORT write to the first edge with o_irq high must stay within
-                       ``256 + W + R`` of the interface specification, for the phase of the
-                       ERR_ABORTED log entry. Each job must end with ERR_ABORTED, JOB_ERROR and
-                       one log entry (or, from PHASE_DECIDE on, with its own result), and keep
-                       the live set as in identify_blanking. Two TRACK jobs are aborted with
-                       the slot strobes stopped, one in PHASE_TRIAL before its flip and one in
-                       PHASE_VERIFY after it.
-live_slip              An IDENTIFY commits a set (N = 2,048, L = 4, K = 4, 40 dB ORx SNR) and
-                       CAP_REJECT_LIMIT is set to 3. A MONITOR and, after a PA step of 0.1 dB
-                       and 1 degree, a TRACK then run without a slip. CAP_REJECTS is read
-                       between the status polls and must stay zero in every live capture,
-                       MONITOR must end with ERR_NONE and TRACK with ERR_NONE or
-                       ERR_NOT_BETTER. The ORx is then one sample late from the first status
-                       poll that shows PHASE_CAPTURE of a MONITOR, PHASE_CAPTURE of a TRACK and
-                       PHASE_TRIAL of a TRACK. Each job must end with ERR_CAP_REJECTS,
-                       JOB_ERROR and one log entry in PHASE_CAPTURE, PHASE_CAPTURE and
-                       PHASE_VERIFY, count four slip rejections and no other in CAP_REJECTS,
-                       and keep the live set as in identify_blanking, the last with its
-                       candidate not committed. The MONITOR must leave the live NMSE registers
-                       unchanged and raise no NMSE alarm.
-monitor_delay          IDENTIFY as in identify_linear but at 60 dB ORx SNR, then MONITOR with
-                       the ORx delay and the programmed D set even (94) and odd (95). Each
-                       MONITOR must end with ERR_NONE. The live NMSE registers must agree
-                       within 0.1 dB with the model's NMSE of the same live shot, read through
-                       the capture window (the OBS bank the shot changed), with D already
-                       applied, the programmed fraction, c cut to a signed 14-bit mantissa
-                       and samples 0, 1 and the last three left out. They must also be within
-                       3 dB of the closed-loop NMSE at the PA output. The model's NMSE of the
-                       same shot with D applied a second time is printed.
-monitor_spread         IDENTIFY as in identify_linear (40 dB ORx SNR), then traffic from the
-                       8,192-sample carrier and eight MONITOR jobs at different offsets. Each
-                       must end with ERR_NONE. The spread of the live NMSE registers (largest
-                       minus smallest) is printed beside ``MARGIN``.
-reset_phases           A reference IDENTIFY (N = 2,048, L = 1, K = 2) and a reference TRACK
-                       record the phases they pass through. For each of them in turn the job is
-                       started again (a TRACK after a fresh IDENTIFY) and ``i_rst_n`` is held
-                       low for 4 clocks as soon as ``JOB_STATUS.PHASE`` shows the phase. A
-                       short phase missed by the status reads is tried up to three times.
-                       ``PREADY`` and every ``o_dac_valid`` must stay low and every
-                       ``o_dac_pair`` zero in reset, an APB read of ``ID`` and a CFR pair
-                       must start in the first clock after it, and the pairs must then pass
-                       exactly in bypass. Every chain must then be in
-                       bypass with both banks empty and no trial, every alignment unknown,
-                       the sequencer idle, the log empty and no interrupt pending, and an
-                       IDENTIFY with ``USE_REF`` must be refused with ERR_NO_REF. A complete
-                       IDENTIFY must commit after the last reset.
-track_drift            IDENTIFY as in identify_linear but at 60 dB ORx SNR, then a PA drift of
-                       -0.2 dB and 1 degree (time constant 16,384 samples, 100,000 clocks to
-                       settle) that must degrade the closed loop by at least 6 dB. Commanded
-                       TRACK jobs with ``TRACK_MU`` = 1.0 must bring it back within 3 dB of the
-                       figure before the drift in at most 4 rounds. A second drift of the same
-                       size must then be tracked the same way by timer TRACK jobs
-                       (``AUTO_CTRL.TRACK``, ``TIMER_INTERVAL`` 40,000). Every round must end
-                       with ERR_NONE or ERR_NOT_BETTER, leave the chain idle with the expected
-                       bank live, find the best closed-loop lag at zero, and no job may start
-                       inside the 4,096-clock closed-loop window.
-track_drift_gain2      track_drift with a PA gain of 2 (gamma = 1/Jmax scaled with it), where
-                       the loop gain is near 2 and a tracking pass that wrote e instead of
-                       gamma times e would not shrink the error.
-track_drift_snr40      track_drift at 40 dB ORx SNR, the observation SNR of the closed-loop
-                       target, with the same identification, drift, rounds and limits.
-identify_modes         Selection and source changes with every DAC pair scored against the
-                       bit-exact actuator model, described under "Mode changes" below.
-track_timeout          IDENTIFY to a commit (L = 1, K = 2), then TRACK with ``MARGIN`` =
-                       0xFFFF and ``STROBE_TIMEOUT`` = 20,000, with the slot strobes stopped
-                       once PHASE_SOLVE is seen. The five flips of the pooled segments and the
-                       rollback can then only be applied by the timeout. The job must end with
-                       ERR_NOT_BETTER within (6 + 2) timeouts and 100,000 clocks, with JOB_ERROR
-                       and one ERR_NOT_BETTER entry in PHASE_DECIDE, ``CH_TIMEOUT_COUNT`` must
-                       move by 6, and the live selection, bank states, owners, theta and one
-                       traffic period must be as before.
-=====================  ========================================================================
->>>>>>> obs
 
 Plant's true delay
 ~~~~~~~~~~~~~~~~~~
