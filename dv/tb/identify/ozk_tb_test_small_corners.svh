@@ -16,10 +16,9 @@
     end
   endtask
 
-  // T <= 256 + W + R of the interface abort rule
+  // T <= 256 + W of the interface abort rule
   function automatic longint small_abort_bound(job_e job, int phase);
     longint wait_clocks;
-    longint strobe_clocks;
     case (phase)
       PHASE_INIT, PHASE_UPDATE, PHASE_VERIFY: wait_clocks = samples / 2;
       PHASE_ALIGN: wait_clocks = 5000 * ((SMALL_ABORT_LAGS + 2 + 15) / 16) + 2 * samples + 4000;
@@ -28,12 +27,7 @@
       PHASE_RESTORE: wait_clocks = job == JOB_IDENTIFY || job == JOB_VERIFY ? samples / 2 : 0;
       default: wait_clocks = 0;
     endcase
-    strobe_clocks = 0;
-    if (job == JOB_TRACK && (phase == PHASE_TRIAL || phase == PHASE_VERIFY || phase == PHASE_DECIDE ||
-                             phase == PHASE_RESTORE)) begin
-      strobe_clocks = SMALL_STROBE_TIMEOUT;
-    end
-    return 256 + wait_clocks + strobe_clocks;
+    return 256 + wait_clocks;
   endfunction
 
   // bank 0 stays live and committed, the chain idle
