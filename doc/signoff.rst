@@ -189,7 +189,8 @@ written back to the status column.
      - the mutated build does not compile
      - fail, the row must be replaced
    * - ``time-out``
-     - the test ran past its time limit
+     - the test ran past its time limit, or the ``timeout`` guard of its
+       make target stopped the simulator (exit status 124)
      - fail
    * - ``gone``
      - the old line is no longer in the file

@@ -531,6 +531,13 @@ def build_broken(log):
     return "Exiting due to" in text or re.search(r"\.(cpp|h):\d+:\d+: error:", text) is not None
 
 
+# A test target that wraps its simulator in timeout(1) fails with status 124
+# when the wall-clock guard stops it, which is no kill.
+def guard_expired(log):
+    text = open(log, errors="replace").read()
+    return re.search(r"\] Error 124$", text, re.MULTILINE) is not None
+
+
 def run(args):
     rows = read_table()
     joined = args.units.split(",") if args.units else read_joined()
@@ -591,6 +598,8 @@ def run(args):
             status = "survived"
         elif build_broken(log):
             status = "no-build"
+        elif guard_expired(log):
+            status = "time-out"
         else:
             status = "killed"
         shutil.rmtree(folder)
@@ -607,7 +616,8 @@ def run(args):
         elif status == "no-build":
             problems.append(f"{row['id']} does not build, remove the row and draw a replacement")
         elif status == "time-out":
-            problems.append(f"{row['id']} ran past {limits[row['test']]:.0f} s without a result")
+            problems.append(f"{row['id']} ran past {limits[row['test']]:.0f} s or the wall-clock guard of "
+                            f"{row['test']} without a result")
     write_table(rows)
 
     counts = {name: sum(row["status"] == name for row in selected)

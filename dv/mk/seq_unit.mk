@@ -12,6 +12,12 @@ SEQ_UNIT_SEED := 5
 # small C++ functions so the compile spreads over every core
 SEQ_UNIT_SPLIT := --output-split 4000 --output-split-cfuncs 400
 
+# The testbench watchdog (MAX_CLOCKS, 2,000,000 clocks) is the limit of these
+# runs, and the wall-clock guard only stops a simulator that hangs. A passing
+# seq_unit run with coverage takes 105 s of processor time, and the guard
+# leaves room for a run to reach the watchdog on a loaded machine.
+SEQ_RUN_GUARD := 900
+
 TESTS += seq_unit seq_small seq_noise seq_peak
 
 $(SEQ_UNIT_DIR)/obj/Vozk_tb_seq: $(RTL_MACRO_F) $(wildcard rtl/*.sv) dv/tb/seq/ozk_tb_seq.sv
@@ -30,7 +36,7 @@ $(SEQ_SMALL_DIR)/obj/Vozk_tb_seq: $(RTL_SMALL_F) $(wildcard rtl/*.sv) dv/tb/seq/
 define seq_run
 	@$(call coverage_clear,$(2),$(3))
 	@cd $(1) && set -o pipefail && \
-	  timeout 300 ./obj/Vozk_tb_seq +verilator+seed+$(SEQ_UNIT_SEED) $(call coverage_file,$(2),$(3),run) 2>&1 \
+	  timeout $(SEQ_RUN_GUARD) ./obj/Vozk_tb_seq +verilator+seed+$(SEQ_UNIT_SEED) $(call coverage_file,$(2),$(3),run) 2>&1 \
 	  | tee sim.log
 	@grep -q '^PASS seq_smoke:' $(1)/sim.log
 endef
@@ -46,7 +52,7 @@ test-seq_noise: $(SEQ_UNIT_DIR)/obj/Vozk_tb_seq
 	@rm -rf $(SEQ_NOISE_DIR) && mkdir -p $(SEQ_NOISE_DIR)
 	@$(call coverage_clear,macro,seq_noise)
 	@cd $(SEQ_NOISE_DIR) && set -o pipefail && \
-	  timeout 300 $(abspath $(SEQ_UNIT_DIR))/obj/Vozk_tb_seq +verilator+seed+$(SEQ_UNIT_SEED) \
+	  timeout $(SEQ_RUN_GUARD) $(abspath $(SEQ_UNIT_DIR))/obj/Vozk_tb_seq +verilator+seed+$(SEQ_UNIT_SEED) \
 	  $(SEQ_NOISE_FLAGS) $(call coverage_file,macro,seq_noise,run) 2>&1 | tee sim.log
 	@grep -q '^PASS seq_noise:' $(SEQ_NOISE_DIR)/sim.log
 
@@ -54,6 +60,6 @@ test-seq_peak: $(SEQ_UNIT_DIR)/obj/Vozk_tb_seq
 	@rm -rf $(SEQ_PEAK_DIR) && mkdir -p $(SEQ_PEAK_DIR)
 	@$(call coverage_clear,macro,seq_peak)
 	@cd $(SEQ_PEAK_DIR) && set -o pipefail && \
-	  timeout 300 $(abspath $(SEQ_UNIT_DIR))/obj/Vozk_tb_seq +verilator+seed+$(SEQ_UNIT_SEED) \
+	  timeout $(SEQ_RUN_GUARD) $(abspath $(SEQ_UNIT_DIR))/obj/Vozk_tb_seq +verilator+seed+$(SEQ_UNIT_SEED) \
 	  +PEAK_CHECK $(call coverage_file,macro,seq_peak,run) 2>&1 | tee sim.log
 	@grep -q '^PASS seq_peak:' $(SEQ_PEAK_DIR)/sim.log
