@@ -1,6 +1,6 @@
 # identification tests, on the Macro build of the top-level harness
 
-IDENTIFY_SCORED := linear gain bitexact selection average
+IDENTIFY_SCORED := linear gain bitexact selection average abort_armed
 
 IDENTIFY_DIR := $(BUILD)/identify_tb
 IDENTIFY_CASES := dv/tests/cases

@@ -21,7 +21,9 @@
 
   // With shadow_built set the failed job got as far as building the shadow
   // bank, which then stays loaded and is only checked not to be committed.
-  task automatic expect_chain_kept(input string where, input bit shadow_built = 1'b0);
+  // Without compare_traffic the caller scores the traffic against the model.
+  task automatic expect_chain_kept(input string where, input bit shadow_built = 1'b0,
+                                   input bit compare_traffic = 1'b1);
     logic [31:0] status;
     int live_bank;
     int mismatches;
@@ -52,8 +54,10 @@
     if (status[15]) fail($sformatf("%s: a change is still armed", where));
     if (status[21]) fail($sformatf("%s: a job still owns the chain", where));
     if (kept_bank >= 0) expect_theta(kept_theta, kept_bank, where);
-    repeat (64) @(posedge clk);
-    compare_period(where, mismatches);
+    if (compare_traffic) begin
+      repeat (64) @(posedge clk);
+      compare_period(where, mismatches);
+    end
   endtask
 
   // one error interrupt, no done, one log entry with the code and phase
@@ -82,14 +86,22 @@
     end
   endtask
 
-  // an identification that commits bank 0, the live set the corner cases must keep
-  task automatic commit_reference();
+  // An identification that commits bank 0, the live set the corner cases
+  // must keep. With lut_file given, the LUT is read back during PHASE_VERIFY.
+  task automatic commit_reference(input string lut_file = "");
     err_e result;
     clear_hooks();
+    if (lut_file != "") begin
+      lut_pending = 1'b1;
+      lut_path = lut_file;
+    end
     start_job(JOB_IDENTIFY, chain);
     wait_job(300000, 1'b1, result);
     info("reference_result", $sformatf("%0d", result));
     if (result != ERR_NONE) fail($sformatf("reference IDENTIFY ended with code %0d", result));
+    if (lut_file != "" && (lut_pending || !lut_read_in_verify)) begin
+      fail("reference IDENTIFY: the LUT was not read inside PHASE_VERIFY");
+    end
     chain_status(kept_status);
     if (bank_state_e'(kept_status[5:4]) != BANK_COMMITTED) fail("reference IDENTIFY left bank 0 uncommitted");
     expect_idle_chain(SEL_BANK0, "reference");

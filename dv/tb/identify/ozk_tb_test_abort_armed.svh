@@ -15,24 +15,29 @@
     end
   endtask
 
+  // The trace runs from the job start to the end of one traffic period after
+  // the job. score_identify.py compares the pairs after the ABORT with the
+  // model's actuator on the live LUT and looks for pairs of the candidate.
   task automatic abort_armed(input job_e job, inout string figures);
     err_e result;
     logic [31:0] status;
-    logic [31:0] job_status;
     logic [31:0] timeouts_before;
     logic [31:0] timeouts_after;
     longint unsigned deadline;
+    longint unsigned armed_read;
     longint clocks;
     int count;
-    int mismatches;
     int shadow;
     bit armed;
     sel_e sel_at_abort;
     string where;
+    string prefix;
 
     where = $sformatf("ABORT of the armed trial of job %0d", job);
+    prefix = job == JOB_TRACK ? "armed_track" : "armed_identify";
     clear_hooks();
     reg_read(chain_reg(chain, CH_TIMEOUT_COUNT), timeouts_before);
+    tracing = 1'b1;
     start_job(job, chain);
 
     // strobes stop once the fit runs, the ABORT goes out once the trial is armed
@@ -45,6 +50,7 @@
       end
       chain_status(status);
       if (trial_e'(status[13:12]) == TRIAL_ARMED) begin
+        armed_read = u_apb.last_done;
         armed_irq_edge = 0;
         armed_watch = 1'b1;
         reg_write(REG_JOB_CMD, 32'(JOB_ABORT));
@@ -56,18 +62,19 @@
     if (!armed) begin
       fail($sformatf("%s: the trial was never seen armed, phase %0d", where, phase_now));
       wait_job(300000, 1'b0, result);
+      tracing = 1'b0;
       return;
     end
     if (driver[chain].slot_pairs != 1 << 30) fail($sformatf("%s: strobes were not stopped", where));
-
-    // a TRACK runs on traffic, so a withdrawn trial leaves every output pair on the live set
-    if (job == JOB_TRACK) compare_period($sformatf("%s, output after the ABORT", where), mismatches);
 
     wait_job(300000, 1'b0, result);
     armed_watch = 1'b0;
     clocks = longint'(armed_irq_edge) - longint'(abort_cycle);
     reg_read(chain_reg(chain, CH_TIMEOUT_COUNT), timeouts_after);
     info("abort_armed", $sformatf("%0d %0d %0d %0d", job, result, clocks, sel_at_abort));
+    info({prefix, "_read"}, $sformatf("%0d", armed_read));
+    info({prefix, "_abort"}, $sformatf("%0d", abort_cycle));
+    info({prefix, "_irq"}, $sformatf("%0d", armed_irq_edge));
     figures = {figures, $sformatf(" %0d:%0d", job, clocks)};
 
     if (result != ERR_ABORTED) fail($sformatf("%s: job ended with code %0d", where, result));
@@ -94,10 +101,16 @@
       fail($sformatf("%s: candidate bank %0d owner %0d", where, shadow, status[8+2*shadow+:2]));
     end
 
+    // candidate LUT and the yd it played, for the scoring
+    dump_lut(chain, {prefix, "_cand_lut.txt"});
+    if (job == JOB_IDENTIFY) dump_capture(CAP_MEM_REF, samples, {prefix, "_ref.txt"});
+
     // traffic with strobes again, on the live set
     driver[chain].slot_count = 0;
     driver[chain].slot_pairs = 64;
-    expect_chain_kept($sformatf("abort_armed_%0d", job), 1'b1);
+    expect_chain_kept(prefix, 1'b1, 1'b0);
+    run_traffic(samples, {prefix, "_traffic"});
+    tracing = 1'b0;
   endtask
 
   task automatic test_abort_armed();
@@ -105,7 +118,8 @@
     bring_up(2048, 0, 2, 1'b0, 1'b1, 40.0, 40, 1.0);
     relax_norm_limit();
     reg_write(REG_MARGIN, 32'(MARGIN_ONE));
-    commit_reference();
+    commit_reference("lut.txt");
+    dump_theta(chain, 0, "theta0.txt");
     tracing = 1'b0;
 
     // no candidate can win and no change is applied without a strobe
@@ -119,5 +133,5 @@
     figures = "job:clocks";
     abort_armed(JOB_TRACK, figures);
     abort_armed(JOB_IDENTIFY, figures);
-    finish(figures, 1'b0);
+    finish(figures, 1'b1);
   endtask

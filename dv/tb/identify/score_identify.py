@@ -177,9 +177,9 @@ def branch_taps():
     return [k % 4 for k in range(BRANCHES)], [k // 4 for k in range(BRANCHES)]
 
 
-def read_lut(run):
+def read_lut(run, name="lut.txt"):
     lut = np.zeros((BRANCHES, 64, 2), np.int64)
-    for line in open(run.path("lut.txt")):
+    for line in open(run.path(name)):
         k, node, value_i, value_q = (int(v) for v in line.split())
         lut[k, node] = (signed(value_i, 16), signed(value_q, 16))
     return lut
@@ -348,6 +348,94 @@ def score_bitexact(run):
             f"{keep.sum()} traffic pairs "
             f"{'exact' if mismatches == 0 else f'with {mismatches} mismatches'}, actuator NMSE "
             f"{nmse:.2f} dB against double precision (target {ACTUATOR_TARGET_DB:.0f} dB)")
+
+
+def model_lut_errors(run, lut):
+    """Entries of lut that differ from the model's LUT generator on the theta of bank 0."""
+    expected, saturated = gmp.lut_generator(read_theta(run, 0), coeff_map(), BRANCHES)
+    return int(np.count_nonzero(np.any(lut != expected, axis=-1))), saturated
+
+
+def cyclic_outputs(lut, yd):
+    """Bit-exact output of lut for each pair of the cyclic playback of yd."""
+    pairs = len(yd)
+    exact, _ = actuator_outputs(lut, np.concatenate([yd, yd, yd]))
+    return exact[pairs:2 * pairs]
+
+
+def score_abort_armed(run):
+    trace = read_trace(run)
+    live_lut = read_lut(run)
+    lut_errors, _ = model_lut_errors(run, live_lut)
+    run.check(lut_errors == 0, f"{lut_errors} of 768 live LUT entries differ from the model's LUT generator")
+    figures = [f"live LUT {'equal to' if lut_errors == 0 else 'not equal to'} the model's generator"]
+
+    for job in ("track", "identify"):
+        prefix = f"armed_{job}"
+        read = run.value(f"{prefix}_read", int)
+        abort = run.value(f"{prefix}_abort", int)
+        irq = run.value(f"{prefix}_irq", int)
+        last = run.value(f"{prefix}_traffic_last", int)
+        cand_lut = read_lut(run, f"{prefix}_cand_lut.txt")
+
+        # TRACK runs on traffic throughout. IDENTIFY plays yd until it ends,
+        # and the actuator memory needs a few pairs of traffic after that.
+        first = abort if job == "track" else irq + TRAFFIC_RETURN_PAIRS
+        rows = rows_between(trace, first - 64, last - ACT_LATENCY - 1)
+        live, _ = actuator_outputs(live_lut, trace["tx"][rows])
+        cand, _ = actuator_outputs(cand_lut, trace["tx"][rows])
+        keep = np.arange(len(rows)) >= 64
+        out_rows = rows[keep] + ACT_LATENCY
+        measured = trace["dac"][out_rows]
+        valid = trace["dac_valid"][out_rows]
+        run.check(valid.all(), f"{job}: {np.count_nonzero(~valid)} DAC clocks without a pair after the ABORT")
+        mismatches = int(np.count_nonzero(np.any(measured != live[keep], axis=1)))
+        run.check(mismatches == 0, f"{job}: {mismatches} of {keep.sum()} traffic pairs after the ABORT differ "
+                                   f"from the model on the live LUT")
+        differ = np.any(cand[keep] != live[keep], axis=1)
+        run.check(differ.any(), f"{job}: the candidate gives the live output on every traffic pair, "
+                                f"so a candidate pair cannot be told apart")
+        figures.append(f"{job}: {keep.sum()} traffic pairs after the ABORT "
+                       f"{'exact' if mismatches == 0 else f'with {mismatches} mismatches'} "
+                       f"({np.count_nonzero(differ)} differ on the candidate)")
+        if job == "track":
+            continue
+
+        # Playback from the armed status read to the return to traffic. A
+        # withdrawn trial leaves no pair of the candidate at the output.
+        yd = read_samples(run.path(f"{prefix}_ref.txt"))
+        yd = yd.reshape(len(yd) // 2, 2)
+        live_yd = cyclic_outputs(live_lut, yd)
+        cand_yd = cyclic_outputs(cand_lut, yd)
+        live_keys = {(complex(a), complex(b)): p for p, (a, b) in enumerate(live_yd)}
+        cand_keys = {(complex(a), complex(b)) for a, b in cand_yd} - set(live_keys)
+        run.check(len(cand_keys) > 0, "identify: the candidate gives the live output on every yd pair")
+        window = rows_between(trace, read, irq + TRAFFIC_RETURN_PAIRS + ACT_LATENCY)
+        seen_live = 0
+        seen_cand = 0
+        last_position = None
+        for r in window:
+            if not trace["dac_valid"][r]:
+                continue
+            key = (complex(trace["dac"][r, 0]), complex(trace["dac"][r, 1]))
+            if key in cand_keys:
+                seen_cand += 1
+            elif key in live_keys:
+                seen_live += 1
+                if trace["cycle"][r] <= abort + ACT_LATENCY:
+                    last_position = (trace["cycle"][r], live_keys[key])
+        run.check(seen_cand == 0, f"identify: {seen_cand} pairs of the candidate left the actuator, "
+                                  f"the trial was applied before the ABORT")
+        run.check(seen_live > 0, "identify: no playback pair on the live set seen around the ABORT")
+        if last_position is None:
+            due = "not found"
+        else:
+            cycle, position = last_position
+            due = f"{cycle + len(yd) - position - ACT_LATENCY - abort} clocks after the ABORT"
+        figures.append(f"playback {seen_live} pairs on the live set and {seen_cand} of the candidate "
+                       f"({len(cand_keys)} of {len(yd)} candidate pairs distinct), "
+                       f"next repetition start due {due}")
+    return "; ".join(figures)
 
 
 def score_selection(run):
@@ -544,6 +632,7 @@ def main():
         "bitexact": score_bitexact,
         "selection": score_selection,
         "average": score_average,
+        "abort_armed": score_abort_armed,
     })
 
 
