@@ -64,6 +64,16 @@ Checks that fail or do not run
        because the ``BANK_OP_STOP`` that an ABORT sends in RESTORE is
        answered there. The assertion now allows that answer. The test passed
        before the split and has not been run again since the change.
+   * - ``small_abort_phases``
+     - The complete IDENTIFY that records the phases (K = 2, L = 1, the
+       alignment estimated over 16 lags) ended with ``ERR_NONE`` and
+       committed bank 1 against ``MARGIN`` = 0xFFFF, which needs a
+       candidate about 12 dB better than the live set. Every later check
+       that expects bank 0 live therefore fails (66 errors). The NMSE
+       registers of that job were not read, and the cause, in the test
+       setup or in the decision, was not found. All 31 ABORT times were
+       within ``256 + W`` (closest 1,131 of 1,280 clocks, IDENTIFY in
+       UPDATE), and PHASE_LUT of IDENTIFY was not seen in four attempts.
    * - Size of the flip-flop LUTs and the correlator
      - In one actuator, LUT storage and its read multiplexers are 47 % of the
        cells and the complex multipliers 37 %. A correlator of 64 lanes is
@@ -295,3 +305,28 @@ Weaknesses
        matches no point, but a range that an edit has moved onto other code
        is not detected, so the ranges must be checked when their files
        change.
+   * - Traffic kept after a failed or aborted job
+     - ``identify_abort``, ``identify_rollback``, ``identify_abort_phases``,
+       ``identify_blanking``, ``identify_job_errors``,
+       ``identify_narrowband``, ``identify_slip``, ``live_slip``,
+       ``identify_lut_load_track`` and ``track_timeout``
+       check that a job left the live set by comparing one traffic period
+       with the output of the same chain before the job. This shows that the
+       output did not change, not that it is correct. Only
+       ``identify_abort_armed`` scores the traffic after the job against the
+       bit-exact actuator model on the live LUTs.
+   * - Withdraw against a coinciding strobe
+     - When the strobe that applies a trial falls in the clock in which the
+       withdraw of an ABORT reaches the actuator, the candidate stands and
+       is flipped back at once. No top-level test places an ABORT on that
+       clock. ``identify_abort_armed`` shows the withdraw itself, because
+       its IDENTIFY puts out no pair of the candidate.
+   * - Wall-clock guards seen as kills
+     - ``scripts/mutants.py`` counts a run stopped by the ``timeout`` guard
+       of a make target as a time-out only when make reports exit status
+       124. ``test-correlator_unit`` and ``test-formal_sva`` keep the
+       simulator's status themselves and fail with another status, so a
+       guard expiry there would count as a kill. Their guards (300 s and
+       180 s) lie far above their runs with coverage (2.8 s and 0.5 s of
+       processor time for the two correlator runs, 11.8 s for
+       ``formal_sva``).

@@ -680,15 +680,16 @@ sequence starts at another point of the tone traffic. In that ABORT sweep
 the IDENTIFY that should reach PHASE_BASELINE estimated the delay as 65 +
 0xFFE8/2^16 samples, one integer below the plant's 66, and its next capture
 failed with ``ERR_CAP_REJECTS`` after 17 slip rejections, so PHASE_BASELINE
-was never aborted. In the run of the sweep below every phase the testbench
-the testbench passed. The run at N = 8,192 fails in the same way in its first
+was never aborted. In the run of the sweep below every phase was aborted
+and the testbench passed. The run at N = 8,192 fails in the same way in its first
 IDENTIFY (65.9999 samples), before any trial has run.
 
 The clocks from the ABORT write to the interrupt in the sweep were as
-follows, against the bound ``256 + W``. They are from a run of the
-``test-seq_unit`` testbench on the tree in which ABORT sends
-``BANK_OP_STOP``, started by hand because the target's 300 s wall-clock limit
-expired on a loaded machine (the run took 389 s and printed its PASS line).
+follows, against the bound ``256 + W``. They are from ``make test-seq_unit``
+on the tree in which ABORT sends ``BANK_OP_STOP``. The run with coverage
+took 105 s of processor time. The target's wall-clock guard is 900 s and
+only stops a hung simulator, because the testbench watchdog is the limit of
+the run and a run on a loaded machine took 389 s.
 
 ==============  =========================  ========  ========
 Job             Phase                      Clocks    Bound

@@ -1021,16 +1021,26 @@ identify_abort_phases   IDENTIFY with the alignment estimate, TRACK, REF_CAPTURE
                         the live set as in identify_blanking. Two TRACK jobs are aborted with
                         the slot strobes stopped, one in PHASE_TRIAL before its flip and one in
                         PHASE_VERIFY after it, and CH_TIMEOUT_COUNT must not move.
-identify_abort_armed    After a reference commit (N = 2,048, MARGIN = 0xFFFF, STROBE_TIMEOUT =
-                        0), a TRACK and an IDENTIFY are each aborted as soon as CH_STATUS shows
-                        their trial armed, with the slot strobes stopped from PHASE_SOLVE. The
-                        interrupt must follow the ABORT write within 256 clocks, with
-                        ERR_ABORTED, JOB_ERROR and one ERR_ABORTED entry in PHASE_TRIAL, and
-                        CH_TIMEOUT_COUNT must not move. The candidate bank must be loaded and
-                        unowned, and the live selection, the live bank, the owners, the live
-                        theta and one traffic period must be as before the jobs. For the TRACK,
-                        every DAC pair of the traffic period that follows the ABORT write must
-                        also match, so the withdrawn candidate never reached the output.
+identify_abort_armed    A reference IDENTIFY (N = 2,048, L = 1, K = 2) commits bank 0, whose LUTs
+                        are read through the LUT window during its verification capture and
+                        must equal the model's LUT generator applied to its theta. With MARGIN
+                        = 0xFFFF and STROBE_TIMEOUT = 0, a TRACK and an IDENTIFY are each
+                        aborted as soon as CH_STATUS shows their trial armed, with the slot
+                        strobes stopped from PHASE_SOLVE. The interrupt must follow the ABORT
+                        write within 256 clocks, with ERR_ABORTED, JOB_ERROR and one
+                        ERR_ABORTED entry in PHASE_TRIAL, and CH_TIMEOUT_COUNT must not move.
+                        The candidate bank must be loaded and unowned, and the live selection,
+                        the live bank, the owners and the live theta must be as before the
+                        jobs. The candidate LUTs are read through the LUT window after each
+                        job. Every DAC pair of traffic after the ABORT (for the TRACK) or from
+                        8 pairs after the interrupt (for the IDENTIFY) up to one traffic period
+                        after the job must equal the bit-exact actuator model on the live
+                        LUTs, and the candidate LUTs must give another output on some of those
+                        pairs. For the IDENTIFY, which plays yd until it ends, no DAC pair from
+                        the CH_STATUS read that saw the trial armed to 8 pairs after the
+                        interrupt may equal the model's output of the candidate on the cyclic
+                        yd where it differs from the live set's, so the trial was withdrawn
+                        and not applied and rolled back. Scored by score_identify.py.
 live_slip               An IDENTIFY commits a set (N = 2,048, L = 4, K = 4, 40 dB ORx SNR) and
                         CAP_REJECT_LIMIT is set to 3. A MONITOR and, after a PA step of 0.1 dB
                         and 1 degree, a TRACK then run without a slip. CAP_REJECTS is read
@@ -1594,7 +1604,9 @@ entered, under bypass, bank 0 and bank 1. The checks are:
        entry, T within 256 + W, and the live selection, bank states, owners,
        theta and one traffic period as before (``identify_abort_phases``).
        The same for an armed TRACK and IDENTIFY trial with
-       ``STROBE_TIMEOUT`` at 0 (``identify_abort_armed``). A TRACK that
+       ``STROBE_TIMEOUT`` at 0, where the traffic after the ABORT must equal
+       the bit-exact actuator model on the live LUTs and no output pair may
+       come from the candidate (``identify_abort_armed``). A TRACK that
        rolls back by itself with the strobes stopped, so that all six flips
        wait for the timeout (``track_timeout``).
 
@@ -1813,6 +1825,28 @@ to take 1,250 to 1,500 s. Collecting the data in the same runs still costs
 less than a second pass of the suite. A Macro harness build was not timed
 without coverage, because the comparison build could not finish on the
 loaded machine in the time available.
+
+Unit test targets wrap their simulator in ``timeout``. That wall-clock guard
+only stops a simulator that hangs, because the testbench's own cycle
+watchdog or fixed run length is the limit of each run. Every guard must
+stay well above the processor time of its run with coverage, since the
+loaded machine has given a run as little as a quarter of a core. The runs
+below were measured with ``/usr/bin/time`` on such a machine.
+
+===================================  ==========  ==============  ==============
+Target                               Guard (s)   Processor (s)   Wall (s)
+===================================  ==========  ==============  ==============
+``test-seq_unit``                    900         110.6           399.0
+``test-seq_noise``                   900         9.1             18.1
+``test-seq_peak``                    900         14.6            28.4
+``test-formal_sva``                  180         11.8            21.3
+``test-correlator_unit`` (2 runs)    300, 300    2.8, 0.5        4.7, 0.9
+``test-solver_unit``                 900         1.7             4.3
+``test-ilc_unit``                    600         0.9             2.1
+``test-bin_fit_unit``                120         0.3             0.8
+``test-fp_unit``                     600         0.1             0.2
+``test-lut_gen_unit`` (2 runs)       300, 300    0.0, 0.0        0.2, 0.1
+===================================  ==========  ==============  ==============
 
 ==========================  ==================================================
 CI step                     Run time

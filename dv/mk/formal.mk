@@ -58,9 +58,12 @@ $(FORMAL_SVA_BUILD)/Vtb: $(FORMAL_SVA_SOURCES) $(wildcard rtl/*.sv) $(wildcard d
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(FORMAL_SVA_DIRS) $(FORMAL_SVA_SOURCES) \
 	  --top-module ozk_formal_sva_tb --Mdir $(@D) -o Vtb
 
+# The run always ends after its 2,000,000 clocks, so the guard only stops a
+# hung simulator. It sits well above the 12 s of processor time measured with
+# coverage, because a loaded machine gave that run about half a core.
 test-formal_sva: $(FORMAL_SVA_BUILD)/Vtb
 	@$(call coverage_clear,unit,formal_sva)
-	@timeout 60 $< +verilator+seed+7 +verilator+error+limit+100 $(call coverage_file,unit,formal_sva,run) \
+	@timeout 180 $< +verilator+seed+7 +verilator+error+limit+100 $(call coverage_file,unit,formal_sva,run) \
 	  > $(FORMAL_SVA_BUILD)/run.log 2>&1; rc=$$?; \
 	fired=$$(grep -o "Assertion failed in [^:]*" $(FORMAL_SVA_BUILD)/run.log | sed 's/.*\.//' | sort -u | tr '\n' ' '); \
 	summary=$$(sed -n 's/^formal_sva run: //p' $(FORMAL_SVA_BUILD)/run.log); \
