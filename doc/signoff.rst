@@ -506,7 +506,7 @@ changes.
      - +1,009.7 ps
      - the reject count of ``u_capture`` to ``o_cap_reason`` through a
        compare
-     - present
+     - before the latest changes
    * - ``capture_mem``
      - ``ozk_capture_mem``
      - 37,409
@@ -550,7 +550,7 @@ changes.
      - +1,724.1 ps
      - ``u_mul_rr.s1_a_man`` to ``u_mul_ri.s2_high`` in the multipliers of
        ``u_cmac``
-     - present
+     - before the latest changes
    * - ``lut_gen``
      - ``ozk_lut_gen``
      - 26,523
@@ -559,32 +559,34 @@ changes.
      - present
    * - ``bank_mgr``
      - ``ozk_bank_mgr``
-     - 2,257
-     - +1,468.2 ps
-     - ``i_job_chain`` to ``o_lut_wr``, without a register
+     - 2,513
+     - +1,573.4 ps
+     - ``i_job_chain`` to ``o_arm``, without a register
      - present
    * - ``seq``
      - ``ozk_seq``
-     - 34,040
-     - +1,102.2 ps
+     - 34,560
+     - +1,161.4 ps
      - ``i_bank_status`` to ``u_trial.floor_high_r``, through the select of
        the live bank's peak and a 16 x 16 product
      - present
    * - ``regs``
      - ``ozk_regs``
-     - 32,657
-     - +975.4 ps
-     - ``i_paddr`` to ``o_apb_lut_wr``, without a register
+     - 33,630
+     - +1,015.8 ps
+     - ``i_paddr`` to ``o_apb_theta_req``, without a register
      - present
    * - ``bin_fit``
      - ``ozk_bin_fit``
      - 86,152
      - +1,450.6 ps
      - ``u_acc.ref_r`` to the product register ``u_acc.iq_r``
-     - present
+     - before the latest changes
 
 Every unit timed here meets 307.2 MHz at the slow corner after synthesis. The
-smallest margin is +975.4 ps, in the register block. The paths marked as
+smallest margin is +1,009.7 ps, in the observation unit, whose row predates
+its latest changes. Of the rows on the present RTL the smallest is +1,015.8 ps,
+in the register block. The paths marked as
 without a register run from an input port to an output port through logic
 only, so each is charged both port delays. The full build times them again
 across the unit boundaries (see Full build). A check with ``check_setup`` in

@@ -99,8 +99,8 @@ identification tests.
 | tracking through PA drift, mu = 1 | restored | within 3 dB of the figure before the drift in 3 rounds, at 60 dB and at 40 dB ORx SNR | `test-track_drift`, `test-track_drift_gain2`, `test-track_drift_snr40` |
 | solver and LUT generator | at most 35,000 clocks | 16,043 clocks worst | `test-solver_unit` |
 | one actuator at 307.2 MHz, ASAP7 slow corner | no negative slack | +1,628.9 ps, 892,630 cells after synthesis | `synth` |
-| every other unit at 307.2 MHz, ASAP7 slow corner | no negative slack | +975.4 ps worst after synthesis (register block); the full tile alone not re-timed on the present RTL | `synth SYNTH_DESIGN=<unit>` |
-| full Macro build at 307.2 MHz, ASAP7 slow corner | no negative slack | +718.4 ps after synthesis, timed hierarchically against unit models, 5,483,640 cells, 51 RAM macros | `synth-macro` |
+| every other unit at 307.2 MHz, ASAP7 slow corner | no negative slack | +1,009.7 ps worst after synthesis (observation unit, timed before its latest changes), +1,015.8 ps worst among the units timed on the present RTL (register block); the observation unit, solver, bin fitter and full tile not re-timed on the present RTL | `synth SYNTH_DESIGN=<unit>` |
+| full Macro build at 307.2 MHz, ASAP7 slow corner | no negative slack | +718.4 ps after synthesis, timed hierarchically against unit models, 5,483,640 cells, 51 RAM macros, on the RTL before the registered LUT writes and the other changes since | `synth-macro` |
 | line and branch coverage of the RTL, per build | 90 % of lines and of branches | Macro 96.3 % and 95.3 %, Small-cell 89.7 % and 88.9 %, on 33 of the tests (doc/verification.rst) | `coverage` |
 | cover points of the test plan | every point hit | Macro 75 of 85, Small-cell 40 of 81, on the same tests | `coverage` |
 | LUT generator laid out at 307.2 MHz, ASAP7 slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | not finished: stopped in detailed routing on a loaded machine; after global routing +1,571.1 ps setup at WC, +18.0 ps hold at BC | `pnr SYNTH_DESIGN=lut_gen` |
