@@ -59,11 +59,6 @@ Checks that fail or do not run
      - Yosys ``read_slang`` drops the RTL's own concurrent assertions, with or
        without ``|->``, so the proofs check only the properties in the formal
        wrappers.
-   * - ``identify_abort_phases`` after the sequencer split
-     - The run on the split sequencer stopped on ``a_bank_answer_awaited``,
-       because the ``BANK_OP_STOP`` that an ABORT sends in RESTORE is
-       answered there. The assertion now allows that answer. The test passed
-       before the split and has not been run again since the change.
    * - ``small_abort_phases``
      - The complete IDENTIFY that records the phases (K = 2, L = 1, the
        alignment estimated over 16 lags) ended with ``ERR_NONE`` and

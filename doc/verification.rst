@@ -1021,26 +1021,26 @@ identify_abort_phases   IDENTIFY with the alignment estimate, TRACK, REF_CAPTURE
                         the live set as in identify_blanking. Two TRACK jobs are aborted with
                         the slot strobes stopped, one in PHASE_TRIAL before its flip and one in
                         PHASE_VERIFY after it, and CH_TIMEOUT_COUNT must not move.
-identify_abort_armed    A reference IDENTIFY (N = 2,048, L = 1, K = 2) commits bank 0, whose LUTs
-                        are read through the LUT window during its verification capture and
-                        must equal the model's LUT generator applied to its theta. With MARGIN
-                        = 0xFFFF and STROBE_TIMEOUT = 0, a TRACK and an IDENTIFY are each
+identify_abort_armed    A reference IDENTIFY (N = 2,048, L = 1, K = 2) commits bank 0. Its LUTs
+                        are taken as the model's LUT generator applied to the committed theta,
+                        the generator that identify_bitexact checks against the LUT window. With
+                        MARGIN = 0xFFFF and STROBE_TIMEOUT = 0, a TRACK and an IDENTIFY are each
                         aborted as soon as CH_STATUS shows their trial armed, with the slot
                         strobes stopped from PHASE_SOLVE. The interrupt must follow the ABORT
-                        write within 256 clocks, with ERR_ABORTED, JOB_ERROR and one
-                        ERR_ABORTED entry in PHASE_TRIAL, and CH_TIMEOUT_COUNT must not move.
-                        The candidate bank must be loaded and unowned, and the live selection,
-                        the live bank, the owners and the live theta must be as before the
-                        jobs. The candidate LUTs are read through the LUT window after each
-                        job. Every DAC pair of traffic after the ABORT (for the TRACK) or from
-                        8 pairs after the interrupt (for the IDENTIFY) up to one traffic period
-                        after the job must equal the bit-exact actuator model on the live
-                        LUTs, and the candidate LUTs must give another output on some of those
-                        pairs. For the IDENTIFY, which plays yd until it ends, no DAC pair from
-                        the CH_STATUS read that saw the trial armed to 8 pairs after the
-                        interrupt may equal the model's output of the candidate on the cyclic
-                        yd where it differs from the live set's, so the trial was withdrawn
-                        and not applied and rolled back. Scored by score_identify.py.
+                        write within 256 clocks, with ERR_ABORTED, JOB_ERROR and one ERR_ABORTED
+                        entry in PHASE_TRIAL, and CH_TIMEOUT_COUNT must not move. The candidate
+                        bank must be loaded and unowned, and the live selection, the live bank,
+                        the owners and the live theta must be as before the jobs. The candidate
+                        LUTs are read through the LUT window after each job. Every DAC pair of
+                        traffic after the ABORT (for the TRACK) or from 8 pairs after the
+                        interrupt (for the IDENTIFY) to 2,048 clocks of traffic after the job
+                        must equal the bit-exact actuator model on the live LUTs, and the
+                        candidate LUTs must give another output on some of those pairs. For the
+                        IDENTIFY, which plays yd until it ends, no DAC pair from the CH_STATUS
+                        read that saw the trial armed to 8 pairs after the interrupt may equal
+                        the model's output of the candidate on the cyclic yd where it differs
+                        from the live set's. This shows that the trial was withdrawn rather than
+                        applied and flipped back. Scored by score_identify.py.
 live_slip               An IDENTIFY commits a set (N = 2,048, L = 4, K = 4, 40 dB ORx SNR) and
                         CAP_REJECT_LIMIT is set to 3. A MONITOR and, after a PA step of 0.1 dB
                         and 1 degree, a TRACK then run without a slip. CAP_REJECTS is read

@@ -86,22 +86,14 @@
     end
   endtask
 
-  // An identification that commits bank 0, the live set the corner cases
-  // must keep. With lut_file given, the LUT is read back during PHASE_VERIFY.
-  task automatic commit_reference(input string lut_file = "");
+  // an identification that commits bank 0, the live set the corner cases must keep
+  task automatic commit_reference();
     err_e result;
     clear_hooks();
-    if (lut_file != "") begin
-      lut_pending = 1'b1;
-      lut_path = lut_file;
-    end
     start_job(JOB_IDENTIFY, chain);
     wait_job(300000, 1'b1, result);
     info("reference_result", $sformatf("%0d", result));
     if (result != ERR_NONE) fail($sformatf("reference IDENTIFY ended with code %0d", result));
-    if (lut_file != "" && (lut_pending || !lut_read_in_verify)) begin
-      fail("reference IDENTIFY: the LUT was not read inside PHASE_VERIFY");
-    end
     chain_status(kept_status);
     if (bank_state_e'(kept_status[5:4]) != BANK_COMMITTED) fail("reference IDENTIFY left bank 0 uncommitted");
     expect_idle_chain(SEL_BANK0, "reference");

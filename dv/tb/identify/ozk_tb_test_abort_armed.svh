@@ -17,7 +17,8 @@
 
   // The trace runs from the job start to the end of one traffic period after
   // the job. score_identify.py compares the pairs after the ABORT with the
-  // model's actuator on the live LUT and looks for pairs of the candidate.
+  // model's actuator on the LUTs of the committed theta and looks for pairs
+  // of the candidate.
   task automatic abort_armed(input job_e job, inout string figures);
     err_e result;
     logic [31:0] status;
@@ -118,7 +119,7 @@
     bring_up(2048, 0, 2, 1'b0, 1'b1, 40.0, 40, 1.0);
     relax_norm_limit();
     reg_write(REG_MARGIN, 32'(MARGIN_ONE));
-    commit_reference("lut.txt");
+    commit_reference();
     dump_theta(chain, 0, "theta0.txt");
     tracing = 1'b0;
 
