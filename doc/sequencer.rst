@@ -687,9 +687,9 @@ IDENTIFY (65.9999 samples), before any trial has run.
 The clocks from the ABORT write to the interrupt in the sweep were as
 follows, against the bound ``256 + W``. They are from ``make test-seq_unit``
 on the tree in which ABORT sends ``BANK_OP_STOP``. The run with coverage
-took 105 s of processor time. The target's wall-clock guard is 900 s and
+took about 110 s of processor time. The target's wall-clock guard is 900 s and
 only stops a hung simulator, because the testbench watchdog is the limit of
-the run and a run on a loaded machine took 389 s.
+the run. Runs on a loaded machine took up to 399 s of wall-clock time.
 
 ==============  =========================  ========  ========
 Job             Phase                      Clocks    Bound

@@ -14,7 +14,7 @@ SEQ_UNIT_SPLIT := --output-split 4000 --output-split-cfuncs 400
 
 # The testbench watchdog (MAX_CLOCKS, 2,000,000 clocks) is the limit of these
 # runs, and the wall-clock guard only stops a simulator that hangs. A passing
-# seq_unit run with coverage takes 105 s of processor time, and the guard
+# seq_unit run with coverage takes about 110 s of processor time, and the guard
 # leaves room for a run to reach the watchdog on a loaded machine.
 SEQ_RUN_GUARD := 900
 
