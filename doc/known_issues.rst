@@ -122,6 +122,20 @@ Weaknesses
 
    * - Item
      - Detail
+   * - Equivalence of mutant M18 on the present bank manager
+     - M18 replaces the reset value ``{CHAINS{SEL_BYPASS}}`` of ``arm_sel_r``
+       by ``'0``. It was proved equivalent by ``make mutants-eqy`` on the
+       bank manager before its LUT write was registered. On the present bank
+       manager the proof was started once and stopped by its 900 s limit, so
+       the waiver now rests on ``SEL_BYPASS`` being encoded as zero in the
+       package, not on a proof of the present RTL.
+   * - Units timed before their latest changes
+     - The observation unit, the solver, the bin fitter and the actuator were
+       changed after their last synthesis (live slip checks and the capture
+       stop on a fail, the solver schedule split, the slope table moved out
+       of the bin fitter, the withdraw in the select controller). Their rows
+       in the sign-off document are marked so. The bank manager, the
+       sequencer and the register block were timed again on the present RTL.
    * - Pipeline stage rule
      - Left in the actuator: stage 10 (chained 5-bit index adds around a 32:1
        multiplexer), stage 24 (multiply followed by a shifter) and stage 25
