@@ -59,6 +59,12 @@ Checks that fail or do not run
      - Yosys ``read_slang`` drops the RTL's own concurrent assertions, with or
        without ``|->``, so the proofs check only the properties in the formal
        wrappers.
+   * - ``small_slope``
+     - In the last full run before landing the test stopped in the first
+       clock after reset on ``a_unwind_bounded``, because the counter of
+       that assertion lost its reset when ``ozk_seq.sv`` was split (the test
+       starts from random register values). The reset is restored in
+       ``ozk_seq_job.sv``. The test was not run again before landing.
    * - ``small_abort_phases``
      - The complete IDENTIFY that records the phases (K = 2, L = 1, the
        alignment estimated over 16 lags) ended with ``ERR_NONE`` and
@@ -87,14 +93,13 @@ Checks that fail or do not run
        450 s. With coverage built into every simulation, ``make test`` is
        expected to take 1,250 to 1,500 s, which puts CI near 45 minutes.
    * - ``make coverage``
-     - ``make coverage`` has not been run on a full ``make test``. On the tests
-       run while it was added, listed in the verification document, the Macro
-       build reaches 96.3 % of its lines and 95.3 % of its branches, and the
-       Small-cell build 89.7 % and 88.9 %, below the 90 % target. The tests
-       ``identify_verify_limits``, ``small_abort_phases`` and ``small_corners``
-       and the branch limits of ``top_regs`` were added for the cover points
-       those runs missed. The cover points that no test is known to hit are
-       listed in ``dv/coverage/known_misses.txt`` and in the next entry.
+     - On the last full ``make test`` before landing, without the data of
+       ``observation_unit`` and ``observation_align``, which had not finished
+       when it was read, and of the failed ``identify_abort_armed`` and
+       ``small_slope`` runs, the Macro build reached 97.4 % of its lines,
+       96.8 % of its branches and 84 of 85 cover points, and the Small-cell
+       build 96.0 %, 96.1 % and 58 of 82. The missed points are listed in
+       ``dv/coverage/known_misses.txt`` and in the next entry.
    * - Cover points not hit
      - ``make coverage`` reports these as known misses and does not fail on
        them. The Macro build has no test that forces a non-positive pivot
@@ -106,7 +111,10 @@ Checks that fail or do not run
        guard lag (``ERR_OUT_OF_WINDOW``), forces ORx overrange, gaps or slips
        in a capture, or arms the live selection back while a change is pending
        (change withdrawn). These Small-cell cases exist as Macro tests and
-       need Small-cell variants.
+       need Small-cell variants. The Small-cell ABORT in each of its 13
+       phases, the aborted MONITOR, TRACK and VERIFY and the rolled-back
+       VERIFY are hit only by ``small_abort_phases``, which is a listed known
+       failure and stops before it writes its coverage data.
    * - Sequencer testbench cycle limit
      - The watchdog of ``test-seq_unit`` was raised from 400,000 to 2,000,000
        clocks when the ABORT sweep over every phase of IDENTIFY and TRACK was

@@ -558,6 +558,7 @@ module ozk_seq_job
       fit_fail_r <= 1'b0;
       fit_err_r <= ERR_NONE;
       fit_phase_r <= PHASE_IDLE;
+      unwind_clocks_r <= '0;
     end else begin
       state_r <= state_nxt;
       job_r <= job_nxt;
