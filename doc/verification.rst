@@ -1236,6 +1236,12 @@ ABORT time in 31 job phases                 256 + W         31 within, closest 1
 ABORT of an armed trial, no strobes,        256             13 clocks for TRACK and for
 no strobe timeout                                           IDENTIFY, live set kept
 (``identify_abort_armed``)
+traffic after the ABORT of an armed trial   exact           6,218 pairs (TRACK) and 47,157 pairs
+against the bit-exact model on the live                     (IDENTIFY) exact, of which 6,212 and
+LUTs (``identify_abort_armed``)                             47,065 differ on the candidate
+candidate pairs in the IDENTIFY playback    none            none among 45 playback pairs, next
+after the armed status read                                 repetition start 398 clocks after the
+(``identify_abort_armed``)                                  ABORT
 live NMSE register against the model,       0.1 dB          0.01 dB (D = 94), 0.00 dB (D = 95)
 MONITOR (``monitor_delay``)
 live NMSE register against the closed loop  3 dB            -55.21 and -55.13 dB against -57.03 dB.
