@@ -94,6 +94,13 @@ Checks that fail or do not run
        96.8 % of its branches and 84 of 85 cover points, and the Small-cell
        build 96.0 %, 96.1 % and 58 of 82. The missed points are listed in
        ``dv/coverage/known_misses.txt`` and in the next entry.
+   * - Observation testbench without coverage
+     - The observation unit testbench (``observation_unit``,
+       ``observation_budget``, ``observation_align``) is built without
+       coverage, because gcc spent over an hour of processor time on one
+       generated file of its instrumented build, which would put CI past its
+       time limit. Its runs add nothing to ``make coverage``, and the
+       observation RTL is counted from the top-level runs only.
    * - Cover points not hit
      - ``make coverage`` reports these as known misses and does not fail on
        them. The Macro build has no test that forces a non-positive pivot

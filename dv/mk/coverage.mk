@@ -6,8 +6,10 @@ COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_TARGET := 90
 COVERAGE_SCOPES := $(SHIPPED) unit
 
-# these run no RTL module
-COVERAGE_SKIP := model_selfcheck regs_header top_regs_table track_gain_model
+# these run no RTL module, or run the observation testbench, which is built
+# without coverage (see observation_unit.mk)
+COVERAGE_SKIP := model_selfcheck regs_header top_regs_table track_gain_model \
+  observation_unit observation_budget observation_align
 
 .PHONY: coverage
 coverage:

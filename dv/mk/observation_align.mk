@@ -5,4 +5,4 @@ TESTS += observation_align
 .PHONY: test-observation_align
 test-observation_align: $(BUILD)/observation_unit/obj/Vtb
 	$(PYTHON) dv/tb/observation/run_observation.py --suite align --sim $< \
-	  --workdir $(BUILD)/observation_align/run --coverage $(COVERAGE_DATA)/unit/observation_align
+	  --workdir $(BUILD)/observation_align/run

@@ -13,15 +13,19 @@ OBS_UNIT_RTL := rtl/ozk_pkg.sv rtl/ozk_fp_pkg.sv rtl/ozk_farrow_pkg.sv rtl/ozk_r
   rtl/ozk_observation.sv
 OBS_UNIT_TB := dv/tb/observation/tb_observation.sv
 
+# Built without coverage, because gcc takes over an hour of processor time on
+# one generated file of the instrumented testbench. The observation RTL is
+# counted from the top-level runs of both builds instead.
 $(OBS_UNIT_BUILD)/obj/Vtb: $(OBS_UNIT_RTL) $(OBS_UNIT_TB)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(OBS_UNIT_RTL) $(OBS_UNIT_TB) --top-module tb_observation \
+	$(VERILATOR) $(filter-out $(COVERAGE_FLAGS),$(VERILATOR_SIM_FLAGS)) $(OBS_UNIT_RTL) $(OBS_UNIT_TB) \
+	  --top-module tb_observation \
 	  --Mdir $(@D) -o Vtb
 
 .PHONY: test-observation_unit
 test-observation_unit: $(OBS_UNIT_BUILD)/obj/Vtb
 	$(PYTHON) dv/tb/observation/run_observation.py --sim $< --workdir $(OBS_UNIT_BUILD)/run \
-	  --skip search_budget --coverage $(COVERAGE_DATA)/unit/observation_unit
+	  --skip search_budget
 
 # the clock budget of search, refinement and gain on its own, a listed known failure
 TESTS += observation_budget
@@ -29,7 +33,7 @@ TESTS += observation_budget
 .PHONY: test-observation_budget
 test-observation_budget: $(OBS_UNIT_BUILD)/obj/Vtb
 	$(PYTHON) dv/tb/observation/run_observation.py --sim $< --workdir $(OBS_UNIT_BUILD)/budget \
-	  --only search_budget --name observation_budget --coverage $(COVERAGE_DATA)/unit/observation_budget
+	  --only search_budget --name observation_budget
 
 # one-port RAM wrapper on its macro tiling, with behavioral stand-ins for the macros
 TESTS += observation_ram
