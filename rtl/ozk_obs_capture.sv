@@ -177,6 +177,7 @@ module ozk_obs_capture
   logic [WATCHDOG_W-1:0] clocks_r;
   logic watchdog_hit;
   logic completing;
+  logic fail_window;
   logic failing;
   logic rejects_over;
   logic writes_idle;
@@ -468,8 +469,8 @@ module ozk_obs_capture
       decide && reasons == '0 &&
       (accepted_next == (MAX_LOG2_L + 1)'(1 << log2_l_r) || mode_r == CAP_MODE_LIVE));
 
-  assign failing = state_r != ST_IDLE && state_r != ST_DRAIN && !completing
-      && (rejects_over || watchdog_hit);
+  assign fail_window = state_r != ST_IDLE && state_r != ST_DRAIN && !completing;
+  assign failing = fail_window && (rejects_over || watchdog_hit);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -552,7 +553,7 @@ module ozk_obs_capture
         end
       endcase
 
-      if (state_r != ST_IDLE && state_r != ST_DRAIN && !completing) begin
+      if (fail_window) begin
         if (rejects_over) begin
           state_r <= ST_DRAIN;
           o_fail  <= 1'b1;
