@@ -229,7 +229,7 @@ valid gap       an ORx pair is not valid, the playback is not valid, does not
                 show the expected index or starts a new signal, or in a live
                 shot a tap pair is not valid
 blanking        the mean power of a 256-sample block of the repetition is
-                below ``CAP_BLANK_THRESHOLD`` (in ORx LSB squared)
+                below ``CAP_BLANK_THRESHOLD``
 slip            the repetition matches the expected lag pattern better when it
                 is shifted by one sample (see below)
 ==============  ===============================================================

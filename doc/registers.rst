@@ -279,7 +279,7 @@ Jobs
      - ITERATION
      - RO
      - 0
-     - ILC iteration in progress.
+     - k during the iterations of IDENTIFY, 0 from its PHASE_INIT, and otherwise the last value.
    * - 0x0028
      - JOB_CLOCKS
      - 31:0
@@ -289,22 +289,25 @@ Jobs
      - Clock count.
 
 A write of ``JOB_CMD`` passes the command to the sequencer on the clock after
-the access. ``JOB`` must be a listed code and ``CHAIN`` must be below CHAINS,
-otherwise the write is refused with ``ERR_REFUSED_WRITE``. A command other
-than ABORT while ``JOB_STATUS.BUSY`` is set is refused with ``ERR_BUSY``. The
-sequencer itself refuses a job that its own state does not allow (for
-example TRACK while the live bank's theta-valid flag is clear, or IDENTIFY
-with ``USE_REF`` and no REF loaded for the chain). Such a write is accepted
-on the bus, and the job ends at once with ``JOB_ERROR`` and one log entry.
-The start checks are listed in the sequencer description.
+the access. ``JOB`` must be a listed code and, except for ABORT, ``CHAIN``
+must be below CHAINS, otherwise the write is refused with
+``ERR_REFUSED_WRITE``. A command other than ABORT while ``JOB_STATUS.BUSY`` is
+set is refused with ``ERR_BUSY``. The sequencer itself refuses a job that its
+own state does not allow (for example TRACK while the live bank's theta-valid
+flag is clear, or IDENTIFY with ``USE_REF`` and no REF loaded for the chain).
+Such a write is accepted on the bus, and the job ends at once with
+``JOB_ERROR`` and one log entry. The start checks are listed in the sequencer
+description.
 
 ``JOB_STATUS.BUSY`` reads 1 from the first clock after an accepted ``JOB_CMD``
 write other than ABORT, so a read that follows the write directly already
-shows the job. It reads 0 again when the job has ended, at the time given with
+shows it set. It reads 0 again when the job has ended, at the time given with
 the ABORT bound in the interface specification. ``RESULT`` is cleared when a
 job starts and holds the code of the last job that ended. ``JOB_CLOCKS``
-counts from the clock the command reaches the sequencer to the clock before
-the job interrupt is raised, and holds that length until the next job starts.
+is the clock in which ``o_irq`` rises less the access clock of the
+``JOB_CMD`` write, less 2, and holds that value until the next job starts.
+``JOB`` and ``CHAIN`` show the new job from the second clock after the access,
+so the read right after the write may still show the previous ones.
 
 REF_CAPTURE, and IDENTIFY or VERIFY without ``USE_REF``, capture the chain
 input into REF from the next valid pair after the capture starts. With
@@ -469,7 +472,7 @@ Observation
      - THRESHOLD
      - RW
      - 0x00001000
-     - Repetition energy below which it counts as blanked.
+     - Mean power of a 256-sample block, in LSB squared of the 14-bit sample in both builds, below which the repetition counts as blanked.
    * - 0x0064
      - CAP_SLIP_COHERENCE
      - 15:0
@@ -689,7 +692,8 @@ Swaps and automatic jobs
      - Chains visited in turn. Bits of absent chains read zero.
 
 ``STROBE_TIMEOUT`` is read by every actuator directly and is not latched by
-jobs, so a write applies to the next arm of any chain.
+jobs. A write applies at once, also to a change already pending, whose
+timeout counts from its own arm.
 
 The interval timer runs while ``AUTO_CTRL.TRACK`` or ``AUTO_CTRL.MONITOR`` is
 set and is held at zero while both are clear. It counts every clock, during
@@ -776,7 +780,9 @@ Chain registers
 
 The chain registers of chain ``c`` sit at ``0x0100 + 0x0100*c`` plus the
 offset below. In the Small-cell build only ``CH_BRANCH_CFG`` of branch 0
-is mapped.
+is mapped. The ``CH_COEFF_MAP`` words are mapped in both builds. In the
+Small-cell build their value is not used, but a write is checked and empties
+the banks as in the Macro build.
 
 Control and status
 ~~~~~~~~~~~~~~~~~~
@@ -999,7 +1005,9 @@ stage on the clock after the access completes, in the middle of traffic as
 well.
 
 The three counters saturate at 0xFFFFFFFF. A clearing write and an event in
-the same clock leave the counter at 1.
+the same clock leave the counter at 1. A guard clip counts in the clock in
+which its pair is on ``o_dac_pair``, and a change applied on the timeout in
+the clock after the pair that takes it was presented.
 
 Alignment
 ~~~~~~~~~
@@ -1521,7 +1529,7 @@ job command while a job runs                  Refused with ``ERR_BUSY``, except 
 job command and automatic job on one clock    The command runs and the automatic visit is skipped. An ABORT
                                               on that clock cancels the visit without an interrupt.
 job parameter write during a job              Accepted, used from the next job.
-``STROBE_TIMEOUT`` write during a job         Accepted, used from the next arm of any chain.
+``STROBE_TIMEOUT`` write during a job         Accepted and applied at once (see Swaps and automatic jobs).
 ``CAP_CTRL.ORX_SELECT`` write during a job    Accepted. ``o_orx_sel`` follows it once the job hands the ORx
                                               back.
 DPD enable or disable while a job owns the    Accepted and held, ``CH_STATUS.HOLD`` set. A later write
