@@ -47,8 +47,7 @@ Jobs
 ----
 
 A job works on one chain. The command is passed by the register block on the
-clock after the ``JOB_CMD`` write, and ``JOB_CLOCKS`` counts from that clock
-to the clock before the done or error interrupt is raised.
+clock after the ``JOB_CMD`` write.
 
 ===========  ====  ======================================================  ======================
 Job          Code  Steps                                                   Refused at start with
@@ -456,9 +455,8 @@ port-to-port wire.
   port of the bank manager. Solver reads name the live bank, solver writes
   and generator reads the shadow bank. A solver write is held while the
   shadow window is closed.
-* The correlator scales column j by ``2^p_j``, p being the column's power in
-  the coefficient map. This keeps the high-order columns of a signal with
-  peaks below about 0.7 of full scale in range without saturating.
+* The correlator takes its column exponents from the peak of REF, as given
+  under Column exponents in the correlator description.
 * ``CH_LUT_SAT_COUNT`` receives one count per saturated LUT entry of a build.
   In the Small-cell build a node counts once, after the bin fitter is done.
 * ``ozk_seq_fit`` passes the correlator's saturation count of its last run
@@ -466,8 +464,8 @@ port-to-port wire.
 * In the Small-cell build the bin fitter reads the live LUT through the
   actuator LUT read port of the job's chain. The register block has priority,
   and the fitter's read is granted on every clock the register block leaves
-  the port free. The fitter takes ``ILC_AMP_THRESHOLD`` as its amplitude
-  threshold and ``TRACK_MU`` as its step.
+  the port free. The fitter leaves out samples below ``TRACK_AMP_THRESHOLD``
+  in TRACK and takes ``TRACK_MU`` as its step.
 * The gain extremes of the observation unit go to the ILC engine, and its
   alignment updates reach the ``CH_ALIGN_*`` registers through the
   sequencer.
