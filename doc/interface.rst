@@ -38,8 +38,8 @@ i_tx_pair           in     CHAINS x 64                       chain input pair (`
 o_dac_valid         out    CHAINS                            output pair valid
 o_dac_pair          out    CHAINS x 64                       output pair to the DAC transport
 i_orx_valid         in     1                                 observation pair valid
-i_orx_pair          in     4 x ORX_WIDTH                     observation pair, lane 1 I, lane 1 Q, lane 0 I, lane 0 Q
-i_orx_over          in     2                                 ADC overrange flag per lane
+i_orx_pair          in     4 x ORX_WIDTH                     observation pair
+i_orx_over          in     2                                 ADC overrange flag per lane, bit 0 is lane 0
 o_orx_sel           out    2                                 chain routed to the observation receiver
 i_psel              in     1                                 APB4 select
 i_penable           in     1                                 APB4 enable
@@ -57,7 +57,10 @@ o_irq               out    1                                 interrupt, level, a
 A ``pair_t`` is 64 bits. Bits 31 to 0 hold lane 0 and bits 63 to 32 lane 1.
 Within a lane the upper 16 bits are I and the lower 16 bits Q, both two's
 complement with full scale 1.0 at 32768 (Q1.15). Chain ``c`` occupies bits
-``64*c+63`` to ``64*c`` of ``i_tx_pair`` and ``o_dac_pair``. In the Small-cell
+``64*c+63`` to ``64*c`` of ``i_tx_pair`` and ``o_dac_pair``.
+
+``i_orx_pair`` holds, from the most significant bits down, lane 1 I, lane 1 Q,
+lane 0 I and lane 0 Q, each ``ORX_WIDTH`` bits wide. In the Small-cell
 build ``i_orx_pair`` is 40 bits wide and the 10-bit samples are taken as the
 upper bits of the internal 14-bit sample, so full scale is the same in both
 builds.
@@ -94,11 +97,15 @@ The port pair presented in the clock of the playback start is the last one
 taken. The playback then needs up to 16 clocks to fill its buffer, and the
 actuator takes invalid pairs until its first pair arrives. So ``o_dac_valid``
 of ``c`` is low, and ``o_dac_pair`` zero, for up to 15 consecutive pairs
-right after the last traffic pair leaves. The same gap follows every
-restart of the playback, which IDENTIFY makes when it moves from the
-iterations to the baseline and an unwind makes for the flip back. Apart from
-these gaps ``o_dac_valid`` is high on every clock of the playback, also
-across the move to the other PLAY buffer after an update pass.
+right after the last traffic pair leaves. The same gap follows the restart
+of the playback that IDENTIFY makes when it moves from the iterations to the
+baseline. Apart from these gaps ``o_dac_valid`` is high on every clock of the
+playback, also across the move to the other PLAY buffer after an update pass.
+
+An unwind stops the playback on its first clock and restarts it for the flip
+back once a running read stream, delay estimate, solve or LUT build has
+ended. ``o_dac_valid`` of the chain stays low from the stop until up to 15
+pairs after the restart.
 
 When the job stops the playback, the port pair presented in the clock after
 the stop is the first traffic pair taken again, with no invalid pair in
@@ -152,8 +159,8 @@ Branch product and sum
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Branch ``k`` gives ``P_I = x_I L_I - x_Q L_Q`` and
-``P_Q = x_I L_Q + x_Q L_I`` at full precision. The branch products of all
-enabled branches are summed exactly (``S``), and the DPD output is
+``P_Q = x_I L_Q + x_Q L_I`` at full precision. The branch products of every
+branch of the build are summed exactly (``S``), and the DPD output is
 ``y = sat16((S + 4096) >> 13)`` per component. A branch whose 64 nodes are
 zero contributes nothing, and the Small-cell build has branch 0 only.
 
