@@ -92,7 +92,7 @@ identification tests.
 | forward latency | at most 32 clocks | 28 clocks in every chain and mode of both builds | `test-actuator_bitexact`, `test-top_bypass`, `test-small_swaps` |
 | closed-loop NMSE at 40 dB ORx SNR (K = 6, L = 8), alignment programmed | -40 dB or better | -57.1 dB linear law, -57.2 dB gain law, -67.9 dB Small-cell | `test-identify_linear`, `test-identify_gain`, `test-small_identify` |
 | closed-loop NMSE at 40 dB ORx SNR, alignment estimated, scored at the plant's true delay | -40 dB or better | -55.1 dB (-45.6 dB with the peak at full scale, -56.7 dB with the peak 20 dB below it) | `test-identify_align_loop40`, `test-identify_peak_full`, `test-identify_peak_backoff` |
-| closed-loop NMSE at 20 dB ORx SNR, L = 64, alignment estimated | at most 3 dB worse than at 40 dB | -55.1 dB, 0.03 dB better than the 40 dB run | `test-identify_align_loop20` |
+| closed-loop NMSE at 20 dB ORx SNR, L = 64, alignment estimated, both builds | at most 3 dB worse than the same job at 40 dB without averaging (L = 1) | Macro -55.1 dB, 0.03 dB better than a 40 dB run with L = 8 (a stricter comparison). Small-cell build not measured | `test-identify_align_loop20` |
 | identification of one chain, N = 8,192, K = 8, L = 16, alignment estimated | at most 800,000 clocks | 740,307 clocks | `test-identify_clocks` |
 | averaging gain on noise only, L = 1 to 64 | 10 log10(L) within 0.5 dB | worst deviation 0.06 dB, 18.11 dB at L = 64 | `test-identify_noise_gain` |
 | fractional delay estimate over [0, 1) | within 0.005 samples | 0.0009 samples (unit level), 0.0028 samples at the top level | `test-observation_align`, `test-identify_align_sweep` |
