@@ -54,21 +54,169 @@ list fails the target. Logs are written to ``build/infra/``.
 Lint
 ----
 
-Verilator reads ``rtl/lint.vlt`` ahead of the file list. Every waiver is a
-``lint_off`` line in that file with its reason in a comment above it, and no
-waiver is placed in the RTL or on the command line. slang has no waiver file
-in this flow, so a slang warning must be fixed in the source.
+Verilator reads ``rtl/lint.vlt`` ahead of the file list. The file waives
+``UNUSEDPARAM`` in the two packages. Every other waiver is a ``lint_off`` and
+``lint_on`` pragma pair in the RTL around the signals or instance it waives
+(39 ``UNUSEDSIGNAL``, 2 ``PINCONNECTEMPTY``). Each waiver has its reason in a
+comment beside it, and ``make lint`` gives none on the command line. slang has no
+waiver file in this flow, so a slang warning must be fixed in the source.
 
 .. list-table:: Waivers
    :header-rows: 1
+   :widths: 18 37 45
 
    * - Rule
      - Scope
      - Reason
    * - ``UNUSEDPARAM``
-     - ``rtl/ozk_pkg.sv``
-     - The package holds the constants of both builds, the register map and
-       the testbench, so each build leaves some of them unused.
+     - ``rtl/ozk_pkg.sv``, in ``rtl/lint.vlt``
+     - The package holds the constants of both builds, the register map and the
+       testbench, so each build leaves some of them unused.
+   * - ``UNUSEDPARAM``
+     - ``rtl/ozk_fp_pkg.sv``, in ``rtl/lint.vlt``
+     - The package gives the latency of every FP unit, and the Small-cell build
+       has no solver or correlator to use the multiply-accumulate ones.
+   * - ``UNUSEDSIGNAL``
+     - ``mu_saturated`` in ``ozk_bin_fit``
+     - A saturated mu is used at its clamped value.
+   * - ``UNUSEDSIGNAL``
+     - ``invert_remainder`` and ``invert_by_zero`` in ``ozk_bin_fit``
+     - The segment is never below 2048, so no zero divisor reaches the divider.
+   * - ``UNUSEDSIGNAL``
+     - function ``rounded_change`` in ``ozk_bin_node``
+     - Step and mu keep the change within 2^14, so its upper bits repeat the
+       sign.
+   * - ``UNUSEDSIGNAL``
+     - ``remainder`` and ``by_zero`` of ``g_divider`` in ``ozk_bin_node``
+     - The divisor is never zero, because a filled node has at least
+       ``FILL_MIN``.
+   * - ``UNUSEDSIGNAL``
+     - ``i_pprot`` in ``ozk_dpd``
+     - APB protection is ignored.
+   * - ``UNUSEDSIGNAL``
+     - ``job_op_bank`` in ``ozk_dpd``
+     - The LUT generator takes the shadow bank from the bank status instead.
+   * - ``UNUSEDSIGNAL``
+     - ``rep``, ``rep_index``, ``rep_first``, ``rep_last``, ``rep_decide``,
+       ``cap_reason``, ``obs_bank`` and ``slot`` in ``ozk_dpd``
+     - Observation status that nothing reads yet, and the slip hooks that the
+       observation unit serves itself.
+   * - ``UNUSEDSIGNAL``
+     - ``step_used`` and ``halvings`` in ``ozk_dpd``
+     - ILC steps and halvings are status that the registers do not map.
+   * - ``UNUSEDSIGNAL``
+     - ``unused_slope`` in ``ozk_dpd``, Macro build
+     - The build has no slope tables, and the register block leaves the slope
+       window unmapped.
+   * - ``UNUSEDSIGNAL``
+     - ``unused_fit`` in ``ozk_dpd``, Small-cell build
+     - The bin fitter has no Gram step and no theta, and takes only mu of the
+       solver settings and nothing of the coefficient map.
+   * - ``UNUSEDSIGNAL``
+     - ``i_frac`` in ``ozk_farrow``
+     - The three lowest bits of the fraction are below the resolution of the
+       taps.
+   * - ``UNUSEDSIGNAL``
+     - ``at_sum``, ``at_read``, ``at_acc`` and ``at_out`` in ``ozk_fp_cmac``
+     - Each stage tap reads only the fields used at that stage.
+   * - ``UNUSEDSIGNAL``
+     - ``power_norm`` in ``ozk_ilc_clip``
+     - The bin is the top 8 bits of the normalized power.
+   * - ``UNUSEDSIGNAL``
+     - ``scale_full`` in ``ozk_ilc_clip``
+     - Only the scale bits of the shifted product are kept.
+   * - ``UNUSEDSIGNAL``
+     - ``scaled_i_r`` and ``scaled_q_r`` in ``ozk_ilc_clip``
+     - The low 16 bits of the scaled magnitudes are truncated.
+   * - ``UNUSEDSIGNAL``
+     - ``power_norm`` in ``ozk_ilc_gain``
+     - The mantissa keeps the top 16 bits of the normalized power.
+   * - ``UNUSEDSIGNAL``
+     - ``shifted_i`` and ``shifted_q`` in ``ozk_ilc_gain``
+     - The shifted products keep their top bits only.
+   * - ``UNUSEDSIGNAL``
+     - ``i_cfg``, ``i_align``, ``i_auto_step``, ``i_auto_known``,
+       ``i_auto_busy`` and ``i_cond`` in ``ozk_ilc_pass``
+     - The sequencer uses the other configuration fields, and the first flag is
+       implied by the index.
+   * - ``PINCONNECTEMPTY``
+     - ``u_ref_norm`` in ``ozk_ilc_pass``
+     - The reference norm is reported only and never compared, so its zero, MSB
+       and mantissa outputs are left open.
+   * - ``PINCONNECTEMPTY``
+     - ``u_divide`` in ``ozk_ilc_step``
+     - A zero sum already gives an all-ones quotient, which saturates, so the
+       divide-by-zero flag is left open, and the remainder is not used.
+   * - ``UNUSEDSIGNAL``
+     - ``i_index``, ``i_pair`` and ``i_rsp`` in ``ozk_ilc_writer``
+     - The lane 0 index of a pair is even, and a write port returns no data.
+   * - ``UNUSEDSIGNAL``
+     - ``at_entry``, ``at_add``, ``before_add``, ``at_exit`` and ``at_write``
+       in ``ozk_lut_gen``
+     - Each stage tap reads only the fields used at that stage.
+   * - ``UNUSEDSIGNAL``
+     - ``square`` in ``ozk_norm_acc``
+     - The two LSBs of every square are dropped, so that a term fits 32 bits.
+   * - ``UNUSEDSIGNAL``
+     - ``aligned`` in ``ozk_norm_acc``
+     - Bits below the 24-bit mantissa are truncated.
+   * - ``UNUSEDSIGNAL``
+     - ``square_shifted`` and ``power_shifted`` in ``ozk_obs_gain_est``
+     - Only the top bits of the normalized squares are kept.
+   * - ``UNUSEDSIGNAL``
+     - ``product_r`` and ``product_side_r`` in ``ozk_obs_gain_est``
+     - The reciprocal LSB is dropped to keep a 16 x 16 product, and the low
+       product bits lie below the FP32 fraction.
+   * - ``UNUSEDSIGNAL``
+     - ``rsqrt_ready`` and ``fixed_saturated`` in ``ozk_obs_gain_est``
+     - Ready is checked only by an assertion, and saturation is redone per
+       output.
+   * - ``UNUSEDSIGNAL``
+     - ``i_cond`` in ``ozk_obs_refine``
+     - The refinement reads only the observation and REF of the stream.
+   * - ``UNUSEDSIGNAL``
+     - ``remainder`` and ``divide_busy`` in ``ozk_obs_refine``
+     - The fit rounds down, so the remainder is not used, and the divider is
+       started only from the fit state.
+   * - ``UNUSEDSIGNAL``
+     - ``remainder`` in ``ozk_obs_search``
+     - The fraction is rounded down, so the remainder is not needed.
+   * - ``UNUSEDSIGNAL``
+     - ``i_align`` in ``ozk_observation``
+     - The step of the alignment serves the ILC engine only.
+   * - ``UNUSEDSIGNAL``
+     - ``correction_full``, ``correction_r``, ``seed_dd_r`` and ``refined`` in
+       ``ozk_recip``
+     - The low bits of both products are dropped by design.
+   * - ``UNUSEDSIGNAL``
+     - ``i_bank_status`` in ``ozk_regs_chain``
+     - The shadow window reaches this block through ``store_err``.
+   * - ``UNUSEDSIGNAL``
+     - ``status`` in ``ozk_seq``
+     - The sequencer looks at a few fields of the bank status only.
+   * - ``UNUSEDSIGNAL``
+     - ``tap`` in ``ozk_seq``
+     - The verified peak needs no slot strobe.
+   * - ``UNUSEDSIGNAL``
+     - ``cmp_greater`` in ``ozk_seq_decide``
+     - Less or equal is all the decision needs.
+   * - ``UNUSEDSIGNAL``
+     - ``i_bank_status`` in ``ozk_seq_fit``
+     - Only the live bank, shadow bank and shadow window are used.
+   * - ``UNUSEDSIGNAL``
+     - ``corr_pass_index`` in ``ozk_seq_fit``
+     - The pass index is status only.
+   * - ``UNUSEDSIGNAL``
+     - ``gram_rd_valid``, ``gram_rd_data``, ``cond_estimate`` and
+       ``theta_norm`` in ``ozk_seq_fit``
+     - The Gram store read port and the solve figures are not mapped to
+       registers.
+   * - ``UNUSEDSIGNAL``
+     - ``i_order`` in ``ozk_seq_steps``
+     - The trial orders go to the trial leaf directly.
+   * - ``UNUSEDSIGNAL``
+     - ``status`` in ``ozk_seq_timer``
+     - Only the live bank, the theta-valid flags and the shadow owner are used.
 
 Elaboration
 -----------
