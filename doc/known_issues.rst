@@ -259,15 +259,6 @@ Weaknesses
        unused and never logged. A change applied on the strobe timeout and a
        saturated LUT entry are only counted, so the tests print these counts
        rather than check a log entry or an interrupt.
-   * - Register block not timed again
-     - The read multiplexer of each chain gained four words
-       (``CH_LOOP_GAIN``, ``CH_NOISE_ENERGY``, ``CH_PEAK_BANK0`` and
-       ``CH_PEAK_BANK1``) after the last synthesis. The register block's
-       +975.4 ps and the full build's +718.4 ps were measured on the RTL
-       before them. The sequencer now drives the kept noise energies and
-       peaks out to the register block. Neither ``make synth
-       SYNTH_DESIGN=regs`` nor ``make synth SYNTH_DESIGN=seq`` has been run
-       since.
    * - Register meetings not tested
      - A job command meeting a timer visit, an APB and a job theta access, a
        counter clear meeting an event, and several log entries on one clock
