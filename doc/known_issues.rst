@@ -59,21 +59,6 @@ Checks that fail or do not run
      - Yosys ``read_slang`` drops the RTL's own concurrent assertions, with or
        without ``|->``, so the proofs check only the properties in the formal
        wrappers.
-   * - ``small_abort_phases``
-     - The complete IDENTIFY that records the phases (K = 2, L = 1, the
-       alignment estimated over 16 lags) ended with ``ERR_NONE`` and
-       committed bank 1 against ``MARGIN`` = 0xFFFF, which needs a
-       candidate about 12 dB better than the live set. Every later check
-       that expects bank 0 live therefore fails (66 errors). The NMSE
-       registers of that job were not read, and the cause, in the test
-       setup or in the design, was not found. The same job on the Macro
-       build in ``identify_abort_phases`` ends with ``ERR_NOT_BETTER``, but
-       there the live set comes from an identification with the same
-       settings, while ``small_abort_phases`` starts from the set of
-       ``small_identify`` (L = 8, K = 6, alignment programmed from the
-       plant). All 31 ABORT times were
-       within ``256 + W`` (closest 1,131 of 1,280 clocks, IDENTIFY in
-       UPDATE), and PHASE_LUT of IDENTIFY was not seen in four attempts.
    * - Size of the flip-flop LUTs and the correlator
      - In one actuator, LUT storage and its read multiplexers are 47 % of the
        cells and the complex multipliers 37 %. A correlator of 64 lanes is

@@ -1389,16 +1389,20 @@ table, and the table of the fit is the second one.
 
 ``small_abort_phases`` is ``identify_abort_phases`` on the Small-cell build,
 with VERIFY added. It starts with the identification of ``small_identify``
-and sets ``MARGIN`` to 0xFFFF. IDENTIFY with the alignment estimate, TRACK,
-REF_CAPTURE, MONITOR and VERIFY are run once each, and then aborted in every
-phase they showed. Before each VERIFY the identified LUT and slope table are
+made with the alignment estimated over 16 lags, so that the live set and
+every later candidate are scored under an estimated alignment, and sets
+``MARGIN`` to 0xFFFF. IDENTIFY with the alignment estimate (K = 2, L = 1),
+TRACK, REF_CAPTURE, MONITOR and VERIFY are run once each, and then aborted in
+every phase they showed. Before each VERIFY the identified LUT and slope table are
 loaded over APB, and the shadow bank is discarded after it. A complete
 IDENTIFY, TRACK or VERIFY must end with ``ERR_NOT_BETTER``. An aborted job
 must end with ``ERR_ABORTED``, ``JOB_ERROR`` and one log entry (or with its own
 result in PHASE_RESTORE), within ``256 + W`` clocks, and leave bank 0 live
-and committed. PHASE_LUT lasts a few clocks, so it is tried up to four times.
+and committed. PHASE_LUT lasts under three clocks, so it is tried up to four
+times, each start one clock later than the one before.
 
-``small_corners`` starts the same way. Four IDENTIFY jobs with one iteration
+``small_corners`` starts with the identification of ``small_identify`` and
+sets ``MARGIN`` to 0xFFFF. Four IDENTIFY jobs with one iteration
 must each be rolled back with ``ERR_NOT_BETTER`` in PHASE_DECIDE: L = 64 and
 N = 1,024 under the gain law with ``CH_PEAK_LIMIT`` at 0x2000, L = 32 and
 N = 1,024, and L = 1 with N = 4,096 and 8,192. With ``CAP_REJECT_LIMIT`` = 3

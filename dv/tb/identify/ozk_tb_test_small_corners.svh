@@ -118,7 +118,9 @@
   endtask
 
   // A complete run records the phases, then each one is aborted. PHASE_LUT
-  // lasts a few clocks, so the status poll can miss it and it is retried.
+  // lasts under three clocks, so the status poll can miss it and it is
+  // retried. Each retry starts one clock later, because a retry from the
+  // same state repeats the same poll alignment.
   task automatic small_abort_every_phase(input job_e job, inout string figures);
     err_e result;
     bit seen[16];
@@ -130,6 +132,7 @@
     start_job(job, chain);
     wait_job(300000, 1'b1, result);
     if (job == JOB_VERIFY) small_discard();
+    read_nmse($sformatf("complete_%0d_", job));
     read_log();
     seen = phase_seen;
     listed = "";
@@ -145,6 +148,7 @@
       if (!seen[phase]) continue;
       found = 1'b0;
       for (int attempt = 0; attempt < (phase == PHASE_LUT ? LUT_PHASE_ATTEMPTS : 1) && !found; attempt++) begin
+        repeat (attempt) @(posedge clk);
         small_abort_job(job, phase, found, figures);
       end
       if (!found) fail($sformatf("job %0d: phase %0d never seen again, no ABORT written", job, phase));
@@ -153,15 +157,19 @@
 
   task automatic test_small_abort_phases();
     string figures;
-    small_identify_sequence();
+
+    // The live set is identified with the alignment estimate as well. Scored
+    // under the estimate, a set identified on the programmed alignment reads
+    // about 15 dB worse than the candidate, which then commits even against
+    // a MARGIN of 0xFFFF.
+    small_identify_sequence(SMALL_ABORT_LAGS);
     tracing = 1'b0;
     reg_write(REG_STROBE_TIMEOUT, 32'(SMALL_STROBE_TIMEOUT));
 
     // IDENTIFY estimates the alignment, so PHASE_ALIGN is among its phases
-    reg_write(REG_ILC_CTRL, 32'd2 | (32'($clog2(samples)) << 12));
-    reg_write(REG_CAP_SEARCH_WINDOW, (32'(SMALL_ABORT_LAGS) << 16) | 32'(align_delay - SMALL_ABORT_LAGS / 2));
+    small_estimate_alignment(2, 0, SMALL_ABORT_LAGS);
 
-    // no candidate can win, so every job leaves bank 0 live
+    // live set and candidate both at the noise floor, so every job leaves bank 0 live
     reg_write(REG_MARGIN, 32'hFFFF);
     fork
       small_watch_irq();

@@ -60,11 +60,20 @@
     info("margin", $sformatf("%0d", margin[15:0]));
   endtask
 
-  // bypass traffic, REF_CAPTURE, then IDENTIFY on that REF with its LUT read in PHASE_VERIFY
-  task automatic small_identify_sequence();
+  // ALIGN_FIXED clear, the delay searched over lags around the plant's delay
+  task automatic small_estimate_alignment(input int iterations, input int log2_l, input int lags);
+    reg_write(REG_ILC_CTRL, 32'(iterations) | (32'(log2_l) << 8) | (32'($clog2(samples)) << 12));
+    reg_write(REG_CAP_SEARCH_WINDOW, (32'(lags) << 16) | 32'(align_delay - lags / 2));
+  endtask
+
+  // Bypass traffic, REF_CAPTURE, then IDENTIFY on that REF with its LUT read
+  // in PHASE_VERIFY. With search_lags above 0 the IDENTIFY estimates the
+  // alignment instead of using the one programmed from the plant.
+  task automatic small_identify_sequence(input int search_lags = 0);
     err_e result;
     logic [31:0] status;
     small_bring_up();
+    if (search_lags > 0) small_estimate_alignment(SMALL_ITERATIONS, SMALL_LOG2_L, search_lags);
     run_traffic(samples, "bypass");
 
     clear_hooks();
