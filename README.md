@@ -102,7 +102,7 @@ identification tests.
 | every other unit at 307.2 MHz, ASAP7 slow corner | no negative slack | +1,009.7 ps worst after synthesis (observation unit, timed before its latest changes), +1,015.8 ps worst among the units timed on the present RTL (register block); the observation unit, solver, bin fitter and full tile not re-timed on the present RTL | `synth SYNTH_DESIGN=<unit>` |
 | full Macro build at 307.2 MHz, ASAP7 slow corner | no negative slack | +718.4 ps after synthesis, timed hierarchically against unit models, 5,483,640 cells, 51 RAM macros, on the RTL before the registered LUT writes and the other changes since | `synth-macro` |
 | line and branch coverage of the RTL, per build | 90 % of lines and of branches | Macro 97.4 % and 96.8 %, Small-cell 96.0 % and 96.1 %, on the full suite less four runs (doc/known_issues.rst) | `coverage` |
-| cover points of the test plan | every point hit | Macro 84 of 85, Small-cell 58 of 82, on the same runs; the rest listed as known misses | `coverage` |
+| cover points of the test plan | every point hit | Macro 84 of 85 and Small-cell 58 of 82 on the same runs, which lack `small_abort_phases`. Its own run hits 18 of the 24 Small-cell points missed there, and the other 6 are listed as known misses | `coverage`, `test-small_abort_phases` |
 | LUT generator laid out at 307.2 MHz, ASAP7 slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | not finished: stopped in detailed routing on a loaded machine; after global routing +1,571.1 ps setup at WC, +18.0 ps hold at BC | `pnr SYNTH_DESIGN=lut_gen` |
 | LUT generator netlist from x in Icarus | control outputs known after reset, every LUT entry bit-exact with the NumPy model | passes on the synthesized netlist of its layout | `netlist-lut_gen` |
 
