@@ -59,21 +59,6 @@ Checks that fail or do not run
      - Yosys ``read_slang`` drops the RTL's own concurrent assertions, with or
        without ``|->``, so the proofs check only the properties in the formal
        wrappers.
-   * - ``small_abort_phases``
-     - The complete IDENTIFY that records the phases (K = 2, L = 1, the
-       alignment estimated over 16 lags) ended with ``ERR_NONE`` and
-       committed bank 1 against ``MARGIN`` = 0xFFFF, which needs a
-       candidate about 12 dB better than the live set. Every later check
-       that expects bank 0 live therefore fails (66 errors). The NMSE
-       registers of that job were not read, and the cause, in the test
-       setup or in the design, was not found. The same job on the Macro
-       build in ``identify_abort_phases`` ends with ``ERR_NOT_BETTER``, but
-       there the live set comes from an identification with the same
-       settings, while ``small_abort_phases`` starts from the set of
-       ``small_identify`` (L = 8, K = 6, alignment programmed from the
-       plant). All 31 ABORT times were
-       within ``256 + W`` (closest 1,131 of 1,280 clocks, IDENTIFY in
-       UPDATE), and PHASE_LUT of IDENTIFY was not seen in four attempts.
    * - Size of the flip-flop LUTs and the correlator
      - In one actuator, LUT storage and its read multiplexers are 47 % of the
        cells and the complex multipliers 37 %. A correlator of 64 lanes is
@@ -92,8 +77,10 @@ Checks that fail or do not run
        when it was read, and of the ``identify_abort_armed`` and
        ``small_slope`` runs, which failed there and pass after their fixes, the Macro build reached 97.4 % of its lines,
        96.8 % of its branches and 84 of 85 cover points, and the Small-cell
-       build 96.0 %, 96.1 % and 58 of 82. The missed points are listed in
-       ``dv/coverage/known_misses.txt`` and in the next entry.
+       build 96.0 %, 96.1 % and 58 of 82. ``small_abort_phases`` was a listed
+       known failure in that run and left no data. Its own run now hits 18 of
+       the 24 Small-cell points missed there. The other missed points are
+       listed in ``dv/coverage/known_misses.txt`` and in the next entry.
    * - Observation testbench without coverage
      - The observation unit testbench (``observation_unit``,
        ``observation_budget``, ``observation_align``) is built without
@@ -109,13 +96,9 @@ Checks that fail or do not run
        by the model's estimate. The Small-cell build has no test that leaves
        every node of the bin fitter unfilled (``ERR_PIVOT``), verifies a
        candidate at reduced drive (``ERR_LOW_DRIVE``), places the delay on a
-       guard lag (``ERR_OUT_OF_WINDOW``), forces ORx overrange, gaps or slips
-       in a capture, or arms the live selection back while a change is pending
-       (change withdrawn). These Small-cell cases exist as Macro tests and
-       need Small-cell variants. The Small-cell ABORT in each of its 13
-       phases, the aborted MONITOR, TRACK and VERIFY and the rolled-back
-       VERIFY are hit only by ``small_abort_phases``, which is a listed known
-       failure and stops before it writes its coverage data.
+       guard lag (``ERR_OUT_OF_WINDOW``), or forces ORx overrange, gaps or
+       slips in a capture. These Small-cell cases exist as Macro tests and
+       need Small-cell variants.
    * - Sequencer testbench cycle limit
      - The watchdog of ``test-seq_unit`` was raised from 400,000 to 2,000,000
        clocks when the ABORT sweep over every phase of IDENTIFY and TRACK was
@@ -259,15 +242,6 @@ Weaknesses
        unused and never logged. A change applied on the strobe timeout and a
        saturated LUT entry are only counted, so the tests print these counts
        rather than check a log entry or an interrupt.
-   * - Register block not timed again
-     - The read multiplexer of each chain gained four words
-       (``CH_LOOP_GAIN``, ``CH_NOISE_ENERGY``, ``CH_PEAK_BANK0`` and
-       ``CH_PEAK_BANK1``) after the last synthesis. The register block's
-       +975.4 ps and the full build's +718.4 ps were measured on the RTL
-       before them. The sequencer now drives the kept noise energies and
-       peaks out to the register block. Neither ``make synth
-       SYNTH_DESIGN=regs`` nor ``make synth SYNTH_DESIGN=seq`` has been run
-       since.
    * - Register meetings not tested
      - A job command meeting a timer visit, an APB and a job theta access, a
        counter clear meeting an event, and several log entries on one clock

@@ -92,7 +92,7 @@ identification tests.
 | forward latency | at most 32 clocks | 28 clocks in every chain and mode of both builds | `test-actuator_bitexact`, `test-top_bypass`, `test-small_swaps` |
 | closed-loop NMSE at 40 dB ORx SNR (K = 6, L = 8), alignment programmed | -40 dB or better | -57.1 dB linear law, -57.2 dB gain law, -67.9 dB Small-cell | `test-identify_linear`, `test-identify_gain`, `test-small_identify` |
 | closed-loop NMSE at 40 dB ORx SNR, alignment estimated, scored at the plant's true delay | -40 dB or better | -55.1 dB (-45.6 dB with the peak at full scale, -56.7 dB with the peak 20 dB below it) | `test-identify_align_loop40`, `test-identify_peak_full`, `test-identify_peak_backoff` |
-| closed-loop NMSE at 20 dB ORx SNR, L = 64, alignment estimated | at most 3 dB worse than at 40 dB | -55.1 dB, 0.03 dB better than the 40 dB run | `test-identify_align_loop20` |
+| closed-loop NMSE at 20 dB ORx SNR, L = 64, alignment estimated, both builds | at most 3 dB worse than the same job at 40 dB without averaging (L = 1) | Macro -55.1 dB, 0.03 dB better than a 40 dB run with L = 8 (a stricter comparison). Small-cell build not measured | `test-identify_align_loop20` |
 | identification of one chain, N = 8,192, K = 8, L = 16, alignment estimated | at most 800,000 clocks | 740,307 clocks | `test-identify_clocks` |
 | averaging gain on noise only, L = 1 to 64 | 10 log10(L) within 0.5 dB | worst deviation 0.06 dB, 18.11 dB at L = 64 | `test-identify_noise_gain` |
 | fractional delay estimate over [0, 1) | within 0.005 samples | 0.0009 samples (unit level), 0.0028 samples at the top level | `test-observation_align`, `test-identify_align_sweep` |
@@ -102,7 +102,7 @@ identification tests.
 | every other unit at 307.2 MHz, ASAP7 slow corner | no negative slack | +1,009.7 ps worst after synthesis (observation unit, timed before its latest changes), +1,015.8 ps worst among the units timed on the present RTL (register block); the observation unit, solver, bin fitter and full tile not re-timed on the present RTL | `synth SYNTH_DESIGN=<unit>` |
 | full Macro build at 307.2 MHz, ASAP7 slow corner | no negative slack | +718.4 ps after synthesis, timed hierarchically against unit models, 5,483,640 cells, 51 RAM macros, on the RTL before the registered LUT writes and the other changes since | `synth-macro` |
 | line and branch coverage of the RTL, per build | 90 % of lines and of branches | Macro 97.4 % and 96.8 %, Small-cell 96.0 % and 96.1 %, on the full suite less four runs (doc/known_issues.rst) | `coverage` |
-| cover points of the test plan | every point hit | Macro 84 of 85, Small-cell 58 of 82, on the same runs; the rest listed as known misses | `coverage` |
+| cover points of the test plan | every point hit | Macro 84 of 85 and Small-cell 58 of 82 on the same runs, which lack `small_abort_phases`. Its own run hits 18 of the 24 Small-cell points missed there, and the other 6 are listed as known misses | `coverage`, `test-small_abort_phases` |
 | LUT generator laid out at 307.2 MHz, ASAP7 slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | not finished: stopped in detailed routing on a loaded machine; after global routing +1,571.1 ps setup at WC, +18.0 ps hold at BC | `pnr SYNTH_DESIGN=lut_gen` |
 | LUT generator netlist from x in Icarus | control outputs known after reset, every LUT entry bit-exact with the NumPy model | passes on the synthesized netlist of its layout | `netlist-lut_gen` |
 
