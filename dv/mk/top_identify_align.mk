@@ -1,9 +1,10 @@
 # identification tests that leave the alignment to the estimate, on the Macro build of the top-level harness
 
 ALIGN_PLAIN := align_sweep noise_gain step_bound
-ALIGN_SCORED := auto_step align_loop40 align_loop20 peak_full peak_backoff
+ALIGN_SCORED := auto_step align_loop40 align_loop20 peak_full peak_backoff align_carrier
 TESTS += $(ALIGN_PLAIN:%=identify_%) $(ALIGN_SCORED:%=identify_%)
-ALIGN_INPUTS := $(IDENTIFY_INPUTS) $(IDENTIFY_CASES)/align_truth.txt $(IDENTIFY_CASES)/step_bound.txt
+ALIGN_INPUTS := $(IDENTIFY_INPUTS) $(IDENTIFY_CASES)/align_truth.txt $(IDENTIFY_CASES)/step_bound.txt \
+  $(IDENTIFY_CASES)/align_tones.txt $(IDENTIFY_CASES)/align_tones_100.hex
 
 # $(1) test, $(2) folder, $(3) cycle limit, $(4) coverage file; a failed run
 # is still scored for its figures
@@ -37,6 +38,7 @@ $(eval $(call align_scored_rule,auto_step,400000))
 $(eval $(call align_scored_rule,align_loop40,1000000))
 $(eval $(call align_scored_rule,peak_full,1000000))
 $(eval $(call align_scored_rule,peak_backoff,1000000))
+$(eval $(call align_scored_rule,align_carrier,3000000))
 
 # the 20 dB run is judged against a 40 dB run of its own
 .PHONY: test-identify_align_loop20
@@ -49,8 +51,9 @@ test-identify_align_loop20: $(TOP_TB_MACRO) $(ALIGN_INPUTS)
 	$(PYTHON) dv/tb/identify/score_align.py align_loop20 $(IDENTIFY_DIR)/align_loop20 \
 	  $(IDENTIFY_DIR)/align_loop20_reference
 
-# regenerates the committed PA delay and gain and the step-bound detections; the tests use the committed files
+# regenerates the committed PA delay and gain, the step-bound detections and the tone carriers; the tests use the committed files
 .PHONY: align-truth
 align-truth:
 	$(PYTHON) $(IDENTIFY_CASES)/align_truth.py --out $(IDENTIFY_CASES)
 	$(PYTHON) $(IDENTIFY_CASES)/step_bound_cases.py --out $(IDENTIFY_CASES)
+	$(PYTHON) $(IDENTIFY_CASES)/align_tone_cases.py --out $(IDENTIFY_CASES)

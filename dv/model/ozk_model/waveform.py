@@ -53,6 +53,18 @@ def nr_waveform(samples, carriers=((100, 30, 0.0),), seed=1, modulation="256QAM"
     return total / np.sqrt(np.mean(np.abs(total) ** 2))
 
 
+def tone_comb(samples, tones, amplitude, low_mhz, high_mhz, seed):
+    """Tones of one amplitude and random phase on the DFT bins nearest an even
+    spread from low_mhz to high_mhz, so that the block repeats."""
+    rng = np.random.default_rng(seed)
+    bins = np.round(np.linspace(low_mhz, high_mhz, tones) * 1e6 / SAMPLE_RATE * samples).astype(int)
+    if np.unique(bins).size != tones:
+        raise ValueError("two tones fall on one bin")
+    phases = rng.uniform(0.0, 2 * np.pi, tones)
+    n = np.arange(samples)
+    return amplitude * np.exp(1j * (2 * np.pi * np.outer(n, bins) / samples + phases)).sum(axis=1)
+
+
 def clip_to_crest(x, rms, crest_db, rounds=8):
     """Scale to an RMS (full scale 1.0) and clip the magnitude for a crest factor near crest_db."""
     y = x / np.sqrt(np.mean(np.abs(x) ** 2))

@@ -13,6 +13,7 @@ from ozk_model import adapt, metrics  # noqa: E402
 from ozk_model.constants import ACT_LATENCY  # noqa: E402
 
 FRAC_ONE = 65536
+FRAC_LIMIT = 0.005
 REF_FULL_SCALE = 32768
 STEP_LSB = 1 / 8192
 GAIN_EXTREME_LSB = 1 / 4096
@@ -37,7 +38,7 @@ CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "te
 sys.path.insert(0, CASES)
 
 import align_truth  # noqa: E402
-from ozk_model import waveform  # noqa: E402
+from ozk_model import plant, waveform  # noqa: E402
 
 
 def plant_truth(run):
@@ -64,6 +65,66 @@ def plant_truth(run):
     cross = align_truth.cross_spectrum(y, yd)
     tau = align_truth.best_delay(cross)
     return tau, align_truth.correlation_at(cross, tau) / np.sum(np.abs(yd) ** 2)
+
+
+def carrier_delay(yd, linear, frac):
+    """Delay of the ORx input behind yd on a periodic carrier: the memoryless PA
+    at the initial drive, then the ORx fraction filter, from the plant model."""
+    u = np.round(yd * REF_FULL_SCALE) / REF_FULL_SCALE
+    pa = align_truth.amplifier(False)
+    if linear:
+        pa.saturation = 1.0e6
+        pa.pm_alpha = 0.0
+    y = pa.process(u)
+    frequency = np.fft.fftfreq(yd.size)
+    offsets = np.arange(-plant.FRAC_HALF + 1, plant.FRAC_HALF + 1)
+    response = np.exp(-2j * np.pi * np.outer(frequency, offsets)) @ plant.fractional_taps(frac)
+    cross = np.fft.fft(y) * response * np.conj(np.fft.fft(yd))
+    low, high = frac - 0.1, frac + 0.1
+    for _ in range(80):
+        left = low + (high - low) / 3
+        right = high - (high - low) / 3
+        if abs(align_truth.correlation_at(cross, left)) < abs(align_truth.correlation_at(cross, right)):
+            low = left
+        else:
+            high = right
+    return 0.5 * (low + high)
+
+
+def score_carrier(run):
+    name = run.value("carrier").split()[0]
+    i, q = waveform.read_pairs(os.path.join(CASES, f"{name}.hex"))
+    yd = (i + 1j * q) / REF_FULL_SCALE
+    points = run.value("points", int)
+    errors = {0: [], 1: []}
+    worst = (0.0, "")
+    for n in range(points):
+        key = f"point{n}"
+        if not run.check(key in run.info, f"no estimate logged for point {n} of {points}"):
+            continue
+        linear, seed, orx_delay, frac, ok, known, delay, found = run.value(key).split()
+        linear, orx_delay, frac = int(linear), int(orx_delay), float(frac)
+        loop = 2 * (ACT_LATENCY - 1) + orx_delay + frac
+        if not run.check(int(ok) == 1 and int(known) == 1, f"loop delay {loop:.4f}: no estimate"):
+            continue
+        expected = 2 * (ACT_LATENCY - 1) + orx_delay + carrier_delay(yd, linear, frac)
+        error = int(delay) + float(found) - expected
+        errors[linear].append(error)
+        label = f"{loop:.4f} ({'linear' if linear else 'compressing'} PA, seed {seed})"
+        run.check(abs(error) <= FRAC_LIMIT,
+                  f"loop delay {label}: estimate {int(delay) + float(found):.5f}, plant {expected:.5f}, "
+                  f"error {error:+.5f} samples (limit {FRAC_LIMIT})")
+        if abs(error) >= abs(worst[0]):
+            worst = (error, label)
+    every = np.array(errors[0] + errors[1])
+    if not run.check(every.size == points, f"{every.size} of {points} estimates scored"):
+        return f"{every.size} of {points} estimates scored"
+    parts = [f"{np.sum(np.abs(every) > FRAC_LIMIT)} of {points} estimates beyond {FRAC_LIMIT} samples, "
+             f"worst {worst[0]:+.5f} at {worst[1]}"]
+    for linear, label in ((0, "compressing"), (1, "linear")):
+        values = np.array(errors[linear])
+        parts.append(f"{label} PA rms {np.sqrt(np.mean(values ** 2)):.5f}, mean {values.mean():+.5f}")
+    return "; ".join(parts)
 
 
 def loop_gain(run):
@@ -216,6 +277,8 @@ def main():
             figures = score_auto_step(run)
         elif test in ("align_loop40", "align_loop20"):
             figures = score_loop(run, reference)
+        elif test == "align_carrier":
+            figures = score_carrier(run)
         elif test in ("peak_full", "peak_backoff"):
             figures = score_column(run)
         else:

@@ -130,6 +130,9 @@
 `include "ozk_tb_test_align_sweep.svh"
 `OZK_TB_TEST("align_sweep", test_align_sweep())
 
+`include "ozk_tb_test_align_carrier.svh"
+`OZK_TB_TEST("align_carrier", test_align_carrier("align_tones_100", 24, 3))
+
 `include "ozk_tb_test_auto_step.svh"
 `OZK_TB_TEST("auto_step", test_auto_step())
 
