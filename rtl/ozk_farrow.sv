@@ -36,29 +36,52 @@ module ozk_farrow
   localparam int PARTS = 2;
 
   // taps from the fraction by Horner's rule, one multiply every other clock
+  localparam int GUARD = 3;
+  localparam int ACC_W = FARROW_COEFF_W + GUARD;
+  localparam int ROUND_DROP = TAP_DROP + GUARD;
+  localparam int RESIDUAL_W = ROUND_DROP + COARSE_LOW;
+
   logic busy_r;
   logic multiply_r;
   logic [TAP_INDEX_W-1:0] tap_r;
   logic [POWER_W-1:0] power_r;
   logic [MU_W-1:0] mu_r;
-  logic signed [FARROW_COEFF_W-1:0] acc_r;
-  logic signed [FARROW_COEFF_W+MU_W:0] horner_r;
-  logic signed [FARROW_COEFF_W-1:0] horner_sum;
+  logic fine_r;
+  logic signed [ACC_W-1:0] acc_r;
+  logic signed [ACC_W+MU_W:0] horner_r;
+  logic signed [ACC_W-1:0] horner_step;
+  logic signed [ACC_W-1:0] horner_sum;
+  logic signed [ACC_W-1:0] tap_sum;
   logic signed [TAP_W-1:0] taps_r[FARROW_TAPS];
   logic signed [TAP_W-1:0] tap_round;
-  logic signed [FARROW_COEFF_W-1:0] round_half_r;
+  logic [RESIDUAL_W-1:0] residual_r;
+  logic [ACC_W-1:0] guard_mask_r;
   logic [TAP_W-1:0] tap_mask_r;
 
-  // Taps are held in Q1.15. A coarse tap is rounded to Q2.13 and keeps its two
-  // lowest bits clear, which the conditioned stream is specified with, and a
-  // fine tap keeps every bit for the probes of the delay refinement.
-  assign horner_sum = FARROW_COEFF_W'(horner_r >>> MU_W) + FARROW_COEFF[tap_r][power_r];
-  assign tap_round  = TAP_W'((horner_sum + round_half_r) >>> TAP_DROP) & tap_mask_r;
+  // Taps are held in Q1.15. A coarse tap follows the Q2.16 steps that the
+  // conditioned stream is specified with, so the guard bits are cleared after
+  // every step, and it is rounded to Q2.13 with its two lowest bits clear.
+  // A fine tap for the refinement probes keeps the guard bits and passes its
+  // rounding remainder on to the next tap. Each set then sums to within half
+  // an LSB of its polynomial, and the three probes keep the same gain.
+  assign horner_step = ACC_W'(horner_r >>> MU_W) & guard_mask_r;
+  assign horner_sum  = horner_step + (ACC_W'(FARROW_COEFF[tap_r][power_r]) <<< GUARD);
+  assign tap_sum     = horner_sum + ACC_W'(residual_r);
+  assign tap_round   = TAP_W'(tap_sum >>> ROUND_DROP) & tap_mask_r;
 
   always_ff @(posedge i_clk) begin
     if (i_load) begin
-      round_half_r <= FARROW_COEFF_W'(1 << (i_fine ? TAP_DROP - 1 : TAP_DROP + COARSE_LOW - 1));
-      tap_mask_r   <= i_fine ? '1 : ~TAP_W'((1 << COARSE_LOW) - 1);
+      fine_r <= i_fine;
+      guard_mask_r <= i_fine ? '1 : ~ACC_W'((1 << GUARD) - 1);
+      tap_mask_r <= i_fine ? '1 : ~TAP_W'((1 << COARSE_LOW) - 1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_load) begin
+      residual_r <= RESIDUAL_W'(1 << (i_fine ? ROUND_DROP - 1 : RESIDUAL_W - 1));
+    end else if (busy_r && !multiply_r && power_r == '0 && fine_r) begin
+      residual_r <= RESIDUAL_W'(tap_sum[ROUND_DROP-1:0]);
     end
   end
 
@@ -94,7 +117,7 @@ module ozk_farrow
   always_ff @(posedge i_clk) begin
     if (i_load) begin
       mu_r  <= i_frac[15-:MU_W];
-      acc_r <= FARROW_COEFF[0][FARROW_ORDER];
+      acc_r <= ACC_W'(FARROW_COEFF[0][FARROW_ORDER]) <<< GUARD;
     end else if (busy_r && multiply_r) begin
       horner_r <= acc_r * $signed({1'b0, mu_r});
     end else if (busy_r) begin
@@ -103,7 +126,7 @@ module ozk_farrow
       end else begin
         taps_r[tap_r] <= tap_round;
         if (tap_r != TAP_INDEX_W'(FARROW_TAPS - 1)) begin
-          acc_r <= FARROW_COEFF[tap_r+1][FARROW_ORDER];
+          acc_r <= ACC_W'(FARROW_COEFF[tap_r+1][FARROW_ORDER]) <<< GUARD;
         end
       end
     end

@@ -1415,19 +1415,28 @@ def search_model(sums, ref, first, lags):
 
 
 def farrow_taps(fraction, fine=False):
-    """Taps of the Farrow filter for a Q0.16 fraction, by Horner's rule on 13 fraction bits,
-    rounded to Q2.13 as the filter specifies, or to Q1.15 for the probes of the refinement."""
+    """Taps of the Farrow filter for a Q0.16 fraction, by Horner's rule on 13 fraction bits.
+
+    Coarse taps take Q2.16 steps and are rounded to Q2.13 as the filter specifies. Fine taps,
+    for the probes of the refinement, take Q2.19 steps and are rounded to Q1.15 with the
+    remainder of each tap carried into the next."""
     sys.dont_write_bytecode = True
     sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[3] / "scripts"))
     import gen_farrow_table
     table = gen_farrow_table.quantize(gen_farrow_table.design())
     mu = fraction >> 3
+    guard = 3 if fine else 0
+    carry = 8
     taps = []
     for row in table:
-        acc = int(row[-1])
+        acc = int(row[-1]) << guard
         for coeff in reversed(row[:-1]):
-            acc = ((acc * mu) >> 13) + int(coeff)
-        taps.append(((acc + 1) >> 1) / 32768 if fine else ((acc + 4) >> 3) / 8192)
+            acc = ((acc * mu) >> 13) + (int(coeff) << guard)
+        if fine:
+            taps.append(((acc + carry) >> 4) / 32768)
+            carry = (acc + carry) & 15
+        else:
+            taps.append(((acc + 4) >> 3) / 8192)
     return np.array(taps)
 
 
