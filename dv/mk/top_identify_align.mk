@@ -4,7 +4,7 @@ ALIGN_PLAIN := align_sweep noise_gain step_bound
 ALIGN_SCORED := auto_step align_loop40 align_loop20 peak_full peak_backoff align_carrier
 TESTS += $(ALIGN_PLAIN:%=identify_%) $(ALIGN_SCORED:%=identify_%)
 ALIGN_INPUTS := $(IDENTIFY_INPUTS) $(IDENTIFY_CASES)/align_truth.txt $(IDENTIFY_CASES)/step_bound.txt \
-  $(IDENTIFY_CASES)/align_tones.txt $(IDENTIFY_CASES)/align_tones_100.hex
+  $(IDENTIFY_CASES)/align_tones.txt $(IDENTIFY_CASES)/align_tones_100.hex $(IDENTIFY_CASES)/align_tones_40.hex
 
 # $(1) test, $(2) folder, $(3) cycle limit, $(4) coverage file; a failed run
 # is still scored for its figures
@@ -39,6 +39,20 @@ $(eval $(call align_scored_rule,align_loop40,1000000))
 $(eval $(call align_scored_rule,peak_full,1000000))
 $(eval $(call align_scored_rule,peak_backoff,1000000))
 $(eval $(call align_scored_rule,align_carrier,3000000))
+
+# Measurements outside make test, which the 0.005 sample figure does not
+# cover: the sweep on a 40 MHz tone carrier and on the Small-cell build.
+.PHONY: measure-identify_align_narrow measure-small_align_carrier
+measure-identify_align_narrow: $(TOP_TB_MACRO) $(ALIGN_INPUTS)
+	$(call align_sim,align_narrow,$(IDENTIFY_DIR)/align_narrow,1500000,)
+	$(PYTHON) dv/tb/identify/score_align.py align_narrow $(IDENTIFY_DIR)/align_narrow
+
+measure-small_align_carrier: $(TOP_TB_SMALL) $(ALIGN_INPUTS)
+	@rm -rf $(IDENTIFY_DIR)/small_align_carrier && mkdir -p $(IDENTIFY_DIR)/small_align_carrier
+	-cd $(IDENTIFY_DIR)/small_align_carrier && $(abspath $(TOP_TB_SMALL)) +TEST=small_align_carrier \
+	  +NAME=identify_small_align_carrier +CASES=$(abspath $(IDENTIFY_CASES)) +MAX_CYCLES=3000000 \
+	  $(IDENTIFY_RUN_FLAGS) > sim.log 2>&1; grep -E '^(PASS|FAIL|DONE|error)' sim.log
+	$(PYTHON) dv/tb/identify/score_align.py small_align_carrier $(IDENTIFY_DIR)/small_align_carrier
 
 # the 20 dB run is judged against a 40 dB run of its own
 .PHONY: test-identify_align_loop20

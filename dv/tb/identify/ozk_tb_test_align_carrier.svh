@@ -35,6 +35,7 @@
     u_plant.orx.signal_rms = rms * u_plant.orx.gain;
     info("carrier", $sformatf("%s %.9f %.6f", carrier, rms, spread));
     info("points", $sformatf("%0d", 2 * fractions * seeds));
+    info("loop_offset", $sformatf("%0d", 2 * (ACT_LATENCY - 1)));
 
     point = 0;
     bad = 0;

@@ -91,11 +91,12 @@ def carrier_delay(yd, linear, frac):
     return 0.5 * (low + high)
 
 
-def score_carrier(run):
+def score_carrier(run, limit=FRAC_LIMIT):
     name = run.value("carrier").split()[0]
     i, q = waveform.read_pairs(os.path.join(CASES, f"{name}.hex"))
     yd = (i + 1j * q) / REF_FULL_SCALE
     points = run.value("points", int)
+    offset = run.value("loop_offset", int)
     errors = {0: [], 1: []}
     worst = (0.0, "")
     for n in range(points):
@@ -104,16 +105,17 @@ def score_carrier(run):
             continue
         linear, seed, orx_delay, frac, ok, known, delay, found = run.value(key).split()
         linear, orx_delay, frac = int(linear), int(orx_delay), float(frac)
-        loop = 2 * (ACT_LATENCY - 1) + orx_delay + frac
+        loop = offset + orx_delay + frac
         if not run.check(int(ok) == 1 and int(known) == 1, f"loop delay {loop:.4f}: no estimate"):
             continue
-        expected = 2 * (ACT_LATENCY - 1) + orx_delay + carrier_delay(yd, linear, frac)
+        expected = offset + orx_delay + carrier_delay(yd, linear, frac)
         error = int(delay) + float(found) - expected
         errors[linear].append(error)
         label = f"{loop:.4f} ({'linear' if linear else 'compressing'} PA, seed {seed})"
-        run.check(abs(error) <= FRAC_LIMIT,
-                  f"loop delay {label}: estimate {int(delay) + float(found):.5f}, plant {expected:.5f}, "
-                  f"error {error:+.5f} samples (limit {FRAC_LIMIT})")
+        if limit is not None:
+            run.check(abs(error) <= limit,
+                      f"loop delay {label}: estimate {int(delay) + float(found):.5f}, plant {expected:.5f}, "
+                      f"error {error:+.5f} samples (limit {limit})")
         if abs(error) >= abs(worst[0]):
             worst = (error, label)
     every = np.array(errors[0] + errors[1])
@@ -121,6 +123,8 @@ def score_carrier(run):
         return f"{every.size} of {points} estimates scored"
     parts = [f"{np.sum(np.abs(every) > FRAC_LIMIT)} of {points} estimates beyond {FRAC_LIMIT} samples, "
              f"worst {worst[0]:+.5f} at {worst[1]}"]
+    if limit is None:
+        parts[0] = f"measured only, {parts[0]}"
     for linear, label in ((0, "compressing"), (1, "linear")):
         values = np.array(errors[linear])
         parts.append(f"{label} PA rms {np.sqrt(np.mean(values ** 2)):.5f}, mean {values.mean():+.5f}")
@@ -279,6 +283,9 @@ def main():
             figures = score_loop(run, reference)
         elif test == "align_carrier":
             figures = score_carrier(run)
+        elif test in ("align_narrow", "small_align_carrier"):
+            # a carrier below 100 MHz or the Small-cell build, which the figure does not cover
+            figures = score_carrier(run, None)
         elif test in ("peak_full", "peak_backoff"):
             figures = score_column(run)
         else:

@@ -55,6 +55,9 @@
 `include "ozk_tb_test_small_track.svh"
 `OZK_TB_TEST("small_track", test_small_track())
 
+`include "ozk_tb_test_align_carrier.svh"
+`OZK_TB_TEST("small_align_carrier", test_align_carrier("align_tones_100", 24, 3))
+
 `endif
 
 // Macro only
@@ -132,6 +135,7 @@
 
 `include "ozk_tb_test_align_carrier.svh"
 `OZK_TB_TEST("align_carrier", test_align_carrier("align_tones_100", 24, 3))
+`OZK_TB_TEST("align_narrow", test_align_carrier("align_tones_40", 12, 2))
 
 `include "ozk_tb_test_auto_step.svh"
 `OZK_TB_TEST("auto_step", test_auto_step())

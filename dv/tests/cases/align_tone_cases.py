@@ -17,6 +17,7 @@ TONE_AMPLITUDE = 0.035
 # name, lowest and highest tone in MHz, phase seed
 CARRIERS = (
     ("align_tones_100", -50.0, 50.0, 31),
+    ("align_tones_40", -20.5, 20.5, 32),
 )
 
 
