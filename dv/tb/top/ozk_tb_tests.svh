@@ -55,6 +55,7 @@
 `include "ozk_tb_test_small_track.svh"
 `OZK_TB_TEST("small_track", test_small_track())
 
+`include "ozk_tb_align_tasks.svh"
 `include "ozk_tb_test_align_carrier.svh"
 `OZK_TB_TEST("small_align_carrier", test_align_carrier("align_tones_100", 24, 3))
 
