@@ -85,7 +85,10 @@
     tracing = 1'b0;
     repeat (200) @(posedge clk);
     reg_write(REG_IRQ_ENABLE, 32'h3);
+    // the Small-cell build maps CH_BRANCH_CFG of branch 0 only
+`ifndef OZK_TB_SMALL
     write_datapath(chain);
+`endif
     set_estimate(iterations, log2_l, $clog2(length), 1'b0);
     reg_write(REG_CAP_SETTLE, 32'd256);
     reg_write(REG_SOLVER_LOADING, SOLVER_LOADING);
