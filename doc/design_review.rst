@@ -34,7 +34,7 @@ First review
        for a true 0.30), an alignment floor of -35.7 dB
      - high
      - Refinement through the Farrow at delta -/+ 1/4 and a second fit
-     - ``make test-observation_align`` (fraction swept over [0, 1) in 0.05 steps, worst 0.0009 samples), ``make test-identify_align_sweep`` at the top level (worst 0.0028 samples), ``make test-identify_clocks``, ``make test-identify_align_loop40`` and ``make test-identify_align_loop20`` (closed loop scored at the plant's true delay)
+     - ``make test-observation_align`` (fraction swept over [0, 1) in 0.05 steps, worst 0.0009 samples), ``make test-identify_align_sweep`` at the top level (worst 0.0020 samples), ``make test-identify_align_carrier``, ``make test-identify_clocks``, ``make test-identify_align_loop40`` and ``make test-identify_align_loop20`` (closed loop scored at the plant's true delay)
    * - Automatic step taken from the pass that already used the old step
      - medium
      - Gain extremes taken during the gain estimate of the first capture

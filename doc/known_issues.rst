@@ -149,8 +149,8 @@ Weaknesses
      - Left in the actuator: stage 10 (chained 5-bit index adds around a 32:1
        multiplexer), stage 24 (multiply followed by a shifter) and stage 25
        (multiply followed by a 2:1 multiplexer). Left in the observation
-       unit: 18x14 products of ``ozk_obs_gain`` and of the Farrow tap
-       generator, a 34-bit compare in the slip decision and a 6:1 select in
+       unit: 18x14 products of ``ozk_obs_gain``, the 21x14 product of the
+       Farrow tap generator, a 34-bit compare in the slip decision and a 6:1 select in
        front of the 16x16 square of the refinement. Every add of the
        observation unit now has operands of at most 32 bits. The shared
        ``ozk_cordic_mag`` holds a 20x17 multiply. ``ozk_fp_mul``

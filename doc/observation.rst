@@ -410,13 +410,16 @@ limited to a quarter sample. A curvature that is not positive leaves ``t0``
 in place. ``t`` is split into D and the fraction.
 
 The three filters of the refinement use fine taps (Q1.15, see Farrow taps
-below) and not the Q2.13 taps of the stream. Each tap set is rounded on its
-own, so the three filters differ in gain by a few parts in 10,000. For a
-100 MHz NR carrier at 614.4 Msps the correlation power changes by only about
-1 % over a quarter sample, and the fit turns a gain difference ``e`` between
-the outer probes into a delay error of about ``12 e`` samples. The powers
-are not divided by the energy of each filtered capture, because the ORx noise
-power through the filter depends on the fraction and would bias the fit.
+below) and not the Q2.13 taps of the stream. On a flat 100 MHz carrier at
+614.4 Msps the correlation power falls by only about 0.6 % over a quarter
+sample, and the fit turns a gain difference ``e`` between the outer probes
+into a delay error of about ``22 e`` samples. Rounding each fine tap on its
+own would leave the three filters a few parts in 10,000 apart in gain, which
+is why the remainder of each tap is carried into the next. The in-band gains
+of the three probes then differ by less than 4 parts in 100,000 on that
+carrier. The powers are not divided by the energy of each filtered capture,
+because the ORx noise power through the filter depends on the fraction and
+would bias the fit.
 
 ORx noise adds a random error whose spread falls with the square root of the
 number of samples correlated. The pass therefore reads the whole capture and
@@ -426,16 +429,16 @@ about 2.8 times wider at N = 8,192.
 =============================  =================  ===========================  ================
 Top-level test                 Capture            Delay error                  Limit
 =============================  =================  ===========================  ================
-``identify_align_sweep``       N = 2,048          +0.0028 worst of 20          0.005
-                                                  fractions, 0.0012 rms
-``identify_clocks``            N = 8,192, L = 16  +0.0002                      0.005
+``identify_align_sweep``       N = 2,048          +0.0020 worst of 20          0.005
+                                                  fractions, 0.0008 rms
+``identify_align_carrier``     N = 2,048          +0.0019 worst of 144,        0.005
+                                                  0.0007 rms
+``identify_clocks``            N = 8,192, L = 16  -0.0008                      0.005
 =============================  =================  ===========================  ================
 
-The sweep runs at L = 1 with the ORx at 40 dB SNR. With Q2.13 taps in the
-probe pass it reached -0.0061 samples, and a model of the refinement on the
-same NR signal spread as widely without any ORx noise (0.0032 samples rms).
-With unrounded taps the model stays within 0.0001 samples, and with the fine
-taps within 0.0024.
+Both sweeps run at L = 1 with the ORx at 40 dB SNR. Without ORx noise a
+model of the refinement stays within 0.0015 samples on the tone carrier of
+``identify_align_carrier``, and within 0.0003 samples with unrounded taps.
 
 Gain and loop gain extremes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -740,8 +743,17 @@ shift and ``m = f >> 3`` holds the top 13 bits of the fraction.
 For example, ``f`` = 19661 (0.3) gives the weights 118, -847, 6626, 2845,
 -652 and 102 over 8192, which sum to exactly 1.0.
 
-The probe pass of the refinement uses fine taps ``w_k = (a + 1) >> 1``,
-signed Q1.15, from the same ``a``. Every ``a`` stays within +-65,458, so both
+The probe pass of the refinement uses fine taps, signed Q1.15, from the same
+steps carried with three more fraction bits. They are computed for ``k`` = -2
+to 3 in turn, with ``r`` = 8 for the first tap.
+
+#. ``b = 8 C(k, 3)``
+#. ``b = ((b * m) >> 13) + 8 C(k, p)`` for ``p`` = 2, 1 and 0 in turn
+#. ``w_k = (b + r) >> 4``, and ``r = (b + r) mod 16`` for the next tap
+
+The six fine taps therefore sum to within half an LSB of the polynomial. For
+``f`` = 19661 they are 473, -3386, 26504, 11380, -2606 and 407 over 32768.
+Every ``a`` stays within +-65,458 and every fine tap within +-32,729, so both
 kinds fit in 16 bits, and the filter holds a Q2.13 tap as a Q1.15 tap with
 its two lowest bits clear. The conditioned stream is therefore the same with
 either register format.

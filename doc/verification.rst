@@ -924,6 +924,18 @@ identify_align_sweep    Linear memoryless PA, N = 2,048, K = 1, L = 1, window of
                         or 106 must end the job with ``ERR_OUT_OF_WINDOW`` and JOB_ERROR, log it
                         in PHASE_ALIGN, run no update pass, clear ``KNOWN`` and leave bypass
                         live.
+identify_align_carrier  Flat carrier of 48 tones of amplitude 0.035 on the DFT bins nearest an
+                        even spread from -50 to +50 MHz (``align_tones_100``), memoryless PA
+                        compressing and then linear, ORx gain 0.9 at 30 degrees and 40 dB SNR
+                        against the RMS of the carrier, N = 2,048, K = 1, L = 1. For each PA,
+                        24 fractions spread over [0, 1) by the golden ratio, each with ORx
+                        noise seeds 77, 78 and 79, at loop delays from 70 to 169, with a
+                        64-lag window whose first lag is 31 below the loop delay. Every
+                        IDENTIFY, aborted in its update pass, must leave ``KNOWN`` set and a
+                        delay within 0.005 samples of the plant's. The plant's delay is found
+                        by ``score_align.py`` from the Python mirror of the plant, as the peak
+                        of the correlation of the ORx input (PA at the initial drive, then
+                        the ORx fraction filter) with yd.
 identify_noise_gain     ORx blanked to noise alone (about 104 LSB RMS per component), N = 8,192,
                         alignment programmed, every capture check at its reset value. For L =
                         1, 2, ..., 64 an IDENTIFY is aborted after its first capture and both
@@ -1119,6 +1131,13 @@ track_timeout           IDENTIFY to a commit (L = 1, K = 2), then TRACK with ``M
                         traffic period must be as before.
 ======================  ========================================================================
 
+The same sweep also runs outside make test, scored the same way but with no
+limit, because the 0.005 sample figure covers neither case.
+``make measure-identify_align_narrow`` runs it on ``align_tones_40`` (48 tones
+from -20.5 to +20.5 MHz, 0.020 of the sample rate RMS) with 12 fractions and
+two seeds. ``make measure-small_align_carrier`` runs ``identify_align_carrier``
+unchanged on the Small-cell build.
+
 Plant's true delay
 ~~~~~~~~~~~~~~~~~~
 
@@ -1163,10 +1182,13 @@ Figure                                      Target          Measured
 identification clocks, N = 8,192, K = 8,    800,000         740,307 (JOB_CLOCKS 740,306), committed,
 L = 16, alignment estimated                                 alignment estimated
 (``make test-identify_clocks``)
-estimated delay against the plant in the    0.005 samples   +0.0002, c 0.002 % (limit 0.2 %)
+estimated delay against the plant in the    0.005 samples   -0.0008, c 0.010 % (limit 0.2 %)
 same run
-estimated delay, fraction 0 to 0.95,         0.005 samples   0.0028 at 0.00, 0 of 20 over
+estimated delay, fraction 0 to 0.95,         0.005 samples   0.0020 at 0.90, 0 of 20 over
 N = 2,048 (``identify_align_sweep``)
+estimated delay on a flat 100 MHz tone       0.005 samples   +0.0019, 0 of 144 over, 0.0007 rms
+carrier, 144 estimates
+(``identify_align_carrier``)
 delay 90 and 105 in a window of 90 to 105,   found,          both found,
 89 and 106 outside                           refused         89 and 106 refused with
                                                              ERR_OUT_OF_WINDOW and KNOWN cleared
@@ -1266,8 +1288,9 @@ the same at 40 dB ORx SNR                   within 3 dB in  commanded: -56.8, dr
 
 The 20 dB SNR case with L = 64 is ``identify_align_loop20``. With the
 three refinement probes in one pass on Q1.15 taps, ``identify_clocks``
-estimates the delay within 0.0002 samples and ``identify_align_sweep``
-within 0.0028 samples. At zero fraction the closed
+estimates the delay within 0.0008 samples, ``identify_align_sweep``
+within 0.0020 samples and ``identify_align_carrier`` within 0.0019
+samples. At zero fraction the closed
 loop of the tests that estimate the alignment sits near -33 dB, because the
 PA output lags yd by the group delay of the PA (0.08 to 0.09 samples). At the
 plant's true delay the same runs reach -53 dB. The model aligns the
