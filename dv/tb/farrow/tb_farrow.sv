@@ -52,13 +52,15 @@ module tb_farrow;
   int randoms = 0;
   int worked = 0;
   int worked_bad = 0;
-  int fastest = READY_LIMIT;
   int slowest = 0;
 
   task automatic check_window(int number, int index);
     logic [RECORD_W-1:0] entry;
     logic [PAIR_BITS-1:0] expected;
     int position;
+    logic signed [OUT_W-1:0] got;
+    logic signed [OUT_W-1:0] want;
+    string mode;
     entry = records[number*WINDOWS+index];
     position = int'(entry[PAIR_BITS+WINDOW_BITS+:4]);
     expected = entry[PAIR_BITS-1:0];
@@ -66,12 +68,23 @@ module tb_farrow;
     repeat (HOLD) @(negedge clk);
     if (pair !== expected || !ready) begin
       if (errors < 8) begin
-        $display(
-            "  frac %0d %s, window %0d (impulse at %0d): got %0d %0d %0d %0d, expected %0d %0d %0d %0d, ready %b",
-            loads[number][15:0], loads[number][16] ? "fine" : "coarse", index, position,
-            $signed(pair[0][0]), $signed(pair[0][1]), $signed(pair[1][0]), $signed(pair[1][1]),
-            $signed(expected[0+:OUT_W]), $signed(expected[OUT_W+:OUT_W]),
-            $signed(expected[2*OUT_W+:OUT_W]), $signed(expected[3*OUT_W+:OUT_W]), ready);
+        mode = fine ? "fine" : "coarse";
+        $display("  frac %0d %s, window %0d, ready %b", frac, mode, index, ready);
+        for (int lane = 0; lane < 2; lane++) begin
+          for (int part = 0; part < 2; part++) begin
+            got  = pair[lane][part];
+            want = expected[(2*lane+part)*OUT_W+:OUT_W];
+            if (got == want) continue;
+            if (position == NO_POSITION) begin
+              $display("    random window, lane %0d part %0d: got %0d, expected %0d", lane, part,
+                       got, want);
+            end else begin
+              $display(
+                  "    impulse at %0d, lane %0d part %0d, tap offset %0d: got %0d, expected %0d",
+                  position, lane, part, position - lane + FARROW_FIRST_OFFSET, got, want);
+            end
+          end
+        end
       end
       errors++;
       if (loads[number][17]) worked_bad++;
@@ -99,7 +112,6 @@ module tb_farrow;
         $fatal(1);
       end
     end
-    if (clocks < fastest) fastest = clocks;
     if (clocks > slowest) slowest = clocks;
     for (int index = 0; index < WINDOWS; index++) check_window(number, index);
     if (loads[number][17]) worked++;
@@ -132,8 +144,8 @@ module tb_farrow;
     end
     if (errors == 0) begin
       $display(
-          "PASS farrow_unit: %0d loads in fine and coarse mode, every tap exact on %0d impulse windows and %0d random windows, the worked example f = 19661 included, ready %0d to %0d clocks after the load",
-          LOADS, impulses, randoms, fastest, slowest);
+          "PASS farrow_unit: %0d loads in fine and coarse mode, every tap exact on %0d impulse windows and %0d random windows, the worked example f = 19661 included, o_ready at most %0d clocks after the load",
+          LOADS, impulses, randoms, slowest);
     end else begin
       $display("FAIL farrow_unit: %0d errors over %0d loads", errors, LOADS);
       $fatal(1);
