@@ -1886,6 +1886,7 @@ Target                               Guard (s)   Processor (s)   Wall (s)
 ``test-seq_peak``                    900         14.6            28.4
 ``test-formal_sva``                  180         11.8            21.3
 ``test-correlator_unit`` (2 runs)    300, 300    2.8, 0.5        4.7, 0.9
+``test-farrow_unit``                 120         2.0             2.0
 ``test-solver_unit``                 900         1.7             4.3
 ``test-ilc_unit``                    600         0.9             2.1
 ``test-bin_fit_unit``                120         0.3             0.8
