@@ -164,12 +164,12 @@ Weaknesses
      - ``identify_linear`` and ``identify_gain`` pass, but the candidate NMSE
        register is still 0.06 dB (0.05 dB) from the model's NMSE of the same
        capture, with the cause not found.
-   * - Farrow weights not compared bit for bit
-     - No test compares the Farrow weights, or the conditioned stream, bit for
-       bit with the rule in the observation document, nor the Q1.15 taps of
-       the refinement probes, which are checked only through the refinement
-       model (within 0.0001 samples). The observation unit test scores the
-       stream by NMSE.
+   * - Conditioned stream not compared bit for bit
+     - ``test-farrow_unit`` compares every Q2.13 weight and Q1.15 fine tap of
+       the Farrow filter bit for bit with the rule in the observation
+       document, but no test compares the conditioned stream of the
+       observation unit bit for bit. The observation unit test scores it by
+       NMSE.
    * - Slip check coverage
      - The last 32 samples of a repetition or live shot are checked only
        through the next one. A live shot with D below 9 is not checked. A
