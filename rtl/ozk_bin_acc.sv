@@ -145,6 +145,9 @@ module ozk_bin_acc
       keep_r[stage] <= keep_r[stage-1];
       weight_term_r[stage] <= weight_term_r[stage-1];
     end
+    if (!i_rst_n) begin
+      for (int stage = WEIGHT_STAGE; stage < READ_STAGE; stage++) keep_r[stage] <= 1'b0;
+    end
   end
 
   // f * term, split so that each multiply stays within 18 bits
@@ -208,6 +211,9 @@ module ozk_bin_acc
       end
       for (int stage = READ_STAGE + 1; stage <= WRITE_STAGE; stage++) begin
         op_r[b][stage] <= op_r[b][stage-1];
+      end
+      if (!i_rst_n) begin
+        for (int stage = READ_STAGE; stage <= WRITE_STAGE; stage++) op_r[b][stage].valid <= 1'b0;
       end
     end
   end

@@ -102,9 +102,11 @@ module ozk_obs_capture
       play_valid_r <= 1'b0;
       play_new_r <= 1'b0;
       steer_ready_r <= 1'b0;
+      orx_lane1_valid_r <= 1'b0;
     end else begin
       steer_ready_r <= i_steer_ready;
       orx_r.valid <= i_orx.valid && i_steer_ready;
+      orx_lane1_valid_r <= orx_r.valid;
       tap_r.valid <= i_tap[chain_r].valid;
       play_valid_r <= i_play_valid;
       play_new_r <= i_play_new;
@@ -118,7 +120,6 @@ module ozk_obs_capture
     tap_r.pair <= i_tap[chain_r].pair;
     play_index_r <= i_play_index;
     orx_lane1_r <= orx_r.pair[1];
-    orx_lane1_valid_r <= orx_r.valid;
     orx_lane1_over_r <= orx_r.over[1];
   end
 

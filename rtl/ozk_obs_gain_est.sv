@@ -407,8 +407,12 @@ module ozk_obs_gain_est
         high_square_sel_r <= high_square_r[0];
         high_power_sel_r  <= high_power_r[0];
       end
-      o_extremes_valid <= seen_r != '0;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_extremes_valid <= 1'b0;
+    else if (i_solve) o_extremes_valid <= seen_r != '0;
   end
 
   assign step = program_step(step_r);

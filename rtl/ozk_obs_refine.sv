@@ -269,7 +269,9 @@ module ozk_obs_refine
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == ST_GAIN_RUN) begin
+    if (!i_rst_n) begin
+      drain_r <= '0;
+    end else if (state_r == ST_GAIN_RUN) begin
       drain_r <= DRAIN_W'(DRAIN);
     end else if (drain_r != '0) begin
       drain_r <= drain_r - DRAIN_W'(1);
@@ -423,7 +425,7 @@ module ozk_obs_refine
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r != ST_SQUARE) begin
+    if (!i_rst_n || state_r != ST_SQUARE) begin
       square_r <= '0;
       square_valid_r <= 1'b0;
     end else begin

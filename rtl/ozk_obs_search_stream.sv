@@ -474,6 +474,14 @@ module ozk_obs_search_stream
   assign o_busy = mac_more_r || round_r || mac_valid_r != '0 || sums_ready_r || pass_done_r;
 
 `ifndef SYNTHESIS
+  // low in the first clock out of reset, whose $past values predate the reset
+  logic past_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) past_valid_r <= 1'b0;
+    else past_valid_r <= 1'b1;
+  end
+
   a_start_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !o_busy);
 
@@ -490,7 +498,8 @@ module ozk_obs_search_stream
       !ref_more_r && !obs_more_r && !mac_more_r |-> ref_level_r == '0 && obs_level_r == '0);
 
   a_first_after_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pair_first |-> pair_valid && ($past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      past_valid_r && pair_first |-> pair_valid && ($past(
       pair_valid && pair_last
   ) || !$past(
       pair_valid

@@ -34,12 +34,20 @@ module ozk_obs_steer
   assign o_steer_ready = ready_r;
 
 `ifndef SYNTHESIS
+  // low in the first clock out of reset, whose $past values predate the reset
+  logic past_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) past_valid_r <= 1'b0;
+    else past_valid_r <= 1'b1;
+  end
+
   a_ready_after_settle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_steer_ready |-> settle_r == '0);
 
   // a zero settle count moves the selection without dropping ready
   a_sel_stable_when_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_steer_ready && $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) past_valid_r && o_steer_ready && $past(
       o_steer_ready
   ) && !$stable(
       o_orx_sel

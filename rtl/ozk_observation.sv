@@ -359,9 +359,13 @@ module ozk_observation
   logic [SLIP_LAGS-1:0][SLIP_PATTERN_W-1:0] found_pattern_r;
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) found_pattern_valid_r <= 1'b0;
+    else if (search_done) found_pattern_valid_r <= search_pattern_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
     if (search_done) begin
-      found_pattern_valid_r <= search_pattern_valid;
-      found_delay_r <= search_delay;
+      found_delay_r   <= search_delay;
       found_pattern_r <= search_pattern;
     end
   end

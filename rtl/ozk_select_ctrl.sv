@@ -87,25 +87,33 @@ module ozk_select_ctrl
 
   // verilog_format: off
 `ifndef SYNTHESIS
+  // low in the first clock out of reset, whose $past values predate the reset
+  logic past_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) past_valid_r <= 1'b0;
+    else past_valid_r <= 1'b1;
+  end
+
   a_tag_changes_at_strobe_or_timeout :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $changed(o_sel) && $past(i_rst_n) |-> o_ack && ($past(i_strobe) || o_timeout_hit || $past(now_r)));
+    past_valid_r && $changed(o_sel) |-> o_ack && ($past(i_strobe) || o_timeout_hit || $past(now_r)));
 
   a_ack_follows_arm :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ack && $past(i_rst_n) |-> $past(o_armed) && (!o_armed || $past(i_arm)));
+    past_valid_r && o_ack |-> $past(o_armed) && (!o_armed || $past(i_arm)));
 
   a_ack_one_clock_per_arm :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ack && $past(o_ack) |-> $past(i_arm, 2));
+    past_valid_r && $past(past_valid_r) && o_ack && $past(o_ack) |-> $past(i_arm, 2));
 
   a_timeout_needs_a_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_timeout_hit |-> o_ack && $past(i_strobe_timeout) != '0);
+    past_valid_r && o_timeout_hit |-> o_ack && $past(i_strobe_timeout) != '0);
 
   a_ack_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ack |-> o_sel == $past(target_r));
+    past_valid_r && o_ack |-> o_sel == $past(target_r));
 
   a_drain_after_flip :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -159,11 +159,20 @@ module ozk_seq_decide
   assign o_pass = pass_r;
 
 `ifndef SYNTHESIS
+  // low in the first clock out of reset, whose $past values predate the reset
+  logic past_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) past_valid_r <= 1'b0;
+    else past_valid_r <= 1'b1;
+  end
+
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ST_IDLE);
 
   a_one_answer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> state_r == ST_IDLE && !$past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      past_valid_r && o_done |-> state_r == ST_IDLE && !$past(
       o_done
   ));
 `endif

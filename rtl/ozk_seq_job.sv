@@ -631,6 +631,14 @@ module ozk_seq_job
   end
 
 `ifndef SYNTHESIS
+  // low in the first clock out of reset, whose $past values predate the reset
+  logic past_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) past_valid_r <= 1'b0;
+    else past_valid_r <= 1'b1;
+  end
+
   a_one_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r != ST_IDLE && state_nxt == ST_START |-> state_r == ST_START);
@@ -640,7 +648,7 @@ module ozk_seq_job
       unwind_clocks_r <= UNWIND_BOUND + i_job_watchdog + i_strobe_timeout);
 
   a_playback_to_traffic_settled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) past_valid_r && $fell(
       playing_r
   ) |-> $past(
       i_live_restored

@@ -103,15 +103,24 @@ module ozk_seq_report
   end
 
 `ifndef SYNTHESIS
+  // low in the first clock out of reset, whose $past values predate the reset
+  logic past_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) past_valid_r <= 1'b0;
+    else past_valid_r <= 1'b1;
+  end
+
   a_job_ends_with_answer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) past_valid_r && $fell(
       i_busy
   ) && !$past(
       i_starting
   ) |-> o_job_done ^ o_job_error);
 
   a_answer_only_at_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_done || o_job_error |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      past_valid_r && (o_job_done || o_job_error) |-> $past(
       i_ending
   ));
 `endif

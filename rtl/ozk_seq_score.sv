@@ -242,7 +242,8 @@ module ozk_seq_score
 
   // the answer is reported from idle, with the phase of the step it ends
   always_ff @(posedge i_clk) begin
-    if (state_r != SC_IDLE) last_phase_r <= phase;
+    if (!i_rst_n) last_phase_r <= PHASE_IDLE;
+    else if (state_r != SC_IDLE) last_phase_r <= phase;
   end
 
   assign o_phase = state_r == SC_IDLE ? last_phase_r : phase;

@@ -96,11 +96,21 @@ module ozk_seq_timer
   assign o_visit_job = track ? JOB_TRACK : JOB_MONITOR;
 
 `ifndef SYNTHESIS
+  // low in the first clock out of reset, whose $past values predate the reset
+  logic past_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) past_valid_r <= 1'b0;
+    else past_valid_r <= 1'b1;
+  end
+
   a_visit_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_visit |-> int'(o_visit_chain) < CHAINS);
 
   a_visit_after_interval :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_visit |-> $past(expired && found));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) past_valid_r && o_visit |-> $past(
+      expired && found
+  ));
 `endif
 
 endmodule

@@ -315,6 +315,14 @@ module ozk_solver
   assign o_busy = busy;
 
 `ifndef SYNTHESIS
+  // low in the first clock out of reset, whose $past values predate the reset
+  logic past_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) past_valid_r <= 1'b0;
+    else past_valid_r <= 1'b1;
+  end
+
   gram_access_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_gram_we || i_gram_rd |-> !busy);
   write_held :
@@ -328,7 +336,8 @@ module ozk_solver
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     compare_done |-> compare_greater == !(compare_less || compare_equal));
   norm_term_after_its_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_r.held_a |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    past_valid_r && slot_r.valid && slot_r.held_a |-> $past(
       slot_r.hold_b && slot_r.balance
   ));
   no_write_while_theta_held :

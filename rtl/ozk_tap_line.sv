@@ -45,6 +45,14 @@ module ozk_tap_line
 
   // verilog_format: off
 `ifndef SYNTHESIS
+  // low in the first clock out of reset, whose $past values predate the reset
+  logic past_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) past_valid_r <= 1'b0;
+    else past_valid_r <= 1'b1;
+  end
+
   iq_t oldest_x;
   iq_t oldest_feed_x;
 
@@ -53,7 +61,7 @@ module ozk_tap_line
 
   a_history_shift :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rst_n) |-> oldest_x == $past(oldest_feed_x));
+    past_valid_r |-> oldest_x == $past(oldest_feed_x));
 
   a_history_cleared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(!i_rst_n) |-> oldest_x == '0);
