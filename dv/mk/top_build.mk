@@ -61,3 +61,19 @@ define top_tb_run
 	  $(call coverage_file,$(call top_tb_scope,$(2)),$(1),run) 2>&1 | tee sim.log
 	@grep -q '^PASS top_' $(BUILD)/$(1)/sim.log
 endef
+
+# $(1) target name, $(2) binary, $(3) plusargs including +TEST, $(4) runs as
+# seed:clocks, each from random state with a power-on reset of that many
+# clocks, in its own folder. Passes only if every run prints its PASS line.
+define top_tb_reset_runs
+	@rm -rf $(BUILD)/$(1) && mkdir -p $(BUILD)/$(1)
+	@$(call coverage_clear,$(call top_tb_scope,$(2)),$(1))
+	@status=0; for run in $(4); do \
+	  seed=$${run%:*}; clocks=$${run#*:}; dir=$(BUILD)/$(1)/seed_$$seed; mkdir -p $$dir; \
+	  echo "$(1): seed $$seed, power-on reset of $$clocks clock(s)"; \
+	  ( cd $$dir && $(abspath $(2)) $(3) +verilator+seed+$$seed +verilator+rand+reset+2 +POWER_RESET=$$clocks \
+	    $(call coverage_file,$(call top_tb_scope,$(2)),$(1),seed_$$seed) > sim.log 2>&1 ); \
+	  grep -E '^(PASS|FAIL|error|\[)|Assertion|%Error' $$dir/sim.log | head -20; \
+	  grep -q '^PASS top_' $$dir/sim.log || status=1; \
+	done; exit $$status
+endef

@@ -21,5 +21,5 @@ test-top_small_reset: $(TOP_TB_SMALL)
 	  +MAX_CYCLES=20000)
 
 test-top_small_reset_random: $(TOP_TB_SMALL)
-	$(call top_tb_run,top_small_reset_random,$(TOP_TB_SMALL),+TEST=reset +NAME=top_small_reset_random \
-	  $(TOP_TB_RANDOM_FLAGS) +MAX_CYCLES=20000)
+	$(call top_tb_reset_runs,top_small_reset_random,$(TOP_TB_SMALL),+TEST=reset +NAME=top_small_reset_random \
+	  +MAX_CYCLES=20000,1:1 2:2 3:3 4:4 5:5 6:6 7:1)

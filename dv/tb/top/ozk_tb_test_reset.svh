@@ -107,9 +107,25 @@ task automatic test_reset();
   int compared;
   int checked;
   int total_checked;
+  logic [31:0] data;
   build_register_table();
   compared = 0;
   total_checked = 0;
+
+  // first access out of a short power-on reset, then idle
+  if (power_reset_short) begin
+    u_apb.read(REG_ID, data);
+    if (data != ID_VALUE) fail($sformatf("ID reads 0x%08h out of the power-on reset", data));
+    if (u_apb.last_done != power_released + 2) begin
+      fail($sformatf(
+           "first read done in cycle %0d, power-on reset of %0d clocks released in %0d",
+           u_apb.last_done,
+           power_reset_clocks,
+           power_released
+           ));
+    end
+  end
+  repeat (2000) @(posedge clk);
 
   // dirty the registers first, so that the reset values mean something
   u_apb.write(REG_ILC_STEP, 32'h0000_1111);
@@ -129,7 +145,8 @@ task automatic test_reset();
   total_checked += checked;
 
   finish($sformatf(
-         "2 resets in traffic, %0d register reads at reset values, %0d pairs exact after reset, first access in the first cycle out of reset, reset cycles with o_dac_valid or PREADY high: %0d in the first cycle, %0d later",
+         "power-on reset of %0d clock(s), 2 resets in traffic, %0d register reads at reset values, %0d pairs exact after reset, first access in the first cycle out of reset, reset cycles with o_dac_valid or PREADY high: %0d in the first cycle, %0d later",
+         power_reset_clocks,
          total_checked,
          compared,
          reset_first_cycle_errors,

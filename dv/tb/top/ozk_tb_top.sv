@@ -159,6 +159,9 @@ module ozk_tb_top
   longint unsigned max_cycles;
   int reset_first_cycle_errors;
   int reset_errors;
+  int power_reset_clocks;
+  bit power_reset_short;
+  longint unsigned power_released;
 
   // identification outputs and the chain under test
   int info_fd;
@@ -323,9 +326,14 @@ module ozk_tb_top
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 200000;
     if (!$value$plusargs("CASES=%s", case_dir)) case_dir = "dv/tests/cases";
 
+    // A run with +POWER_RESET=<clocks> holds the power-on reset for that
+    // many clocks and starts the test in the first clock out of it.
+    power_reset_short = $value$plusargs("POWER_RESET=%d", power_reset_clocks);
+    if (!power_reset_short) power_reset_clocks = 8;
     @(posedge clk);
-    reset_dut(8);
-    @(posedge clk);
+    reset_dut(power_reset_clocks);
+    power_released = cycle + 1;
+    if (!power_reset_short) @(posedge clk);
     set_sink_checking(1'b1);
 
     test_start = 1'b1;
