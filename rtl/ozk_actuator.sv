@@ -175,6 +175,7 @@ module ozk_actuator
 
     ozk_lut_branch u_lut_branch (
         .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
         .i_cfg      (i_branch_cfg[branch]),
         .i_tag      (tag_r[WINDOW_STAGE+1]),
         .i_x        (window_x),

@@ -2,6 +2,7 @@ module ozk_lut_branch
   import ozk_pkg::*;
 (
     input logic i_clk,
+    input logic i_rst_n,
     input branch_cfg_t i_cfg,
     input sel_e i_tag,
     input iq_t i_x[TAP_SAMPLES],
@@ -203,7 +204,8 @@ module ozk_lut_branch
 
 `ifndef SYNTHESIS
   a_no_write_to_read_bank :
-  assert property (@(posedge i_clk) i_wr_en && i_tag != SEL_BYPASS |-> i_wr_bank != read_bank);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_en && i_tag != SEL_BYPASS |-> i_wr_bank != read_bank);
 `endif
 
 endmodule
