@@ -326,11 +326,13 @@ module ozk_tb_top
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 200000;
     if (!$value$plusargs("CASES=%s", case_dir)) case_dir = "dv/tests/cases";
 
-    // A run with +POWER_RESET=<clocks> holds the power-on reset for that
-    // many clocks and starts the test in the first clock out of it.
+    // A run with +POWER_RESET=<clocks> holds i_rst_n low for exactly that
+    // many clocks from time zero and starts the test in the first clock out.
     power_reset_short = $value$plusargs("POWER_RESET=%d", power_reset_clocks);
-    if (!power_reset_short) power_reset_clocks = 8;
-    @(posedge clk);
+    if (!power_reset_short) begin
+      power_reset_clocks = 8;
+      @(posedge clk);
+    end
     reset_dut(power_reset_clocks);
     power_released = cycle + 1;
     if (!power_reset_short) @(posedge clk);
