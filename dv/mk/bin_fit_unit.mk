@@ -12,6 +12,6 @@ test-bin_fit_unit:
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Mdir $(BIN_FIT_UNIT_DIR)/obj -I$(BIN_FIT_UNIT_DIR) \
 	  --top-module tb_bin_fit $(BIN_FIT_RTL) dv/tb/bin_fit/tb_bin_fit.sv -o tb_bin_fit
 	@$(call coverage_clear,unit,bin_fit_unit)
-	@set -o pipefail; cd $(BIN_FIT_UNIT_DIR) && timeout 120 ./obj/tb_bin_fit +verilator+seed+7 \
+	@set -o pipefail; cd $(BIN_FIT_UNIT_DIR) && timeout 120 ./obj/tb_bin_fit +verilator+seed+7 +verilator+rand+reset+2 \
 	  $(call coverage_file,unit,bin_fit_unit,run) | tee run.log
 	@grep -q '^PASS bin_fit_unit' $(BIN_FIT_UNIT_DIR)/run.log

@@ -36,7 +36,7 @@ $(SEQ_SMALL_DIR)/obj/Vozk_tb_seq: $(RTL_SMALL_F) $(wildcard rtl/*.sv) dv/tb/seq/
 define seq_run
 	@$(call coverage_clear,$(2),$(3))
 	@cd $(1) && set -o pipefail && \
-	  timeout $(SEQ_RUN_GUARD) ./obj/Vozk_tb_seq +verilator+seed+$(SEQ_UNIT_SEED) $(call coverage_file,$(2),$(3),run) 2>&1 \
+	  timeout $(SEQ_RUN_GUARD) ./obj/Vozk_tb_seq +verilator+seed+$(SEQ_UNIT_SEED) +verilator+rand+reset+2 $(call coverage_file,$(2),$(3),run) 2>&1 \
 	  | tee sim.log
 	@grep -q '^PASS seq_smoke:' $(1)/sim.log
 endef
@@ -52,7 +52,7 @@ test-seq_noise: $(SEQ_UNIT_DIR)/obj/Vozk_tb_seq
 	@rm -rf $(SEQ_NOISE_DIR) && mkdir -p $(SEQ_NOISE_DIR)
 	@$(call coverage_clear,macro,seq_noise)
 	@cd $(SEQ_NOISE_DIR) && set -o pipefail && \
-	  timeout $(SEQ_RUN_GUARD) $(abspath $(SEQ_UNIT_DIR))/obj/Vozk_tb_seq +verilator+seed+$(SEQ_UNIT_SEED) \
+	  timeout $(SEQ_RUN_GUARD) $(abspath $(SEQ_UNIT_DIR))/obj/Vozk_tb_seq +verilator+seed+$(SEQ_UNIT_SEED) +verilator+rand+reset+2 \
 	  $(SEQ_NOISE_FLAGS) $(call coverage_file,macro,seq_noise,run) 2>&1 | tee sim.log
 	@grep -q '^PASS seq_noise:' $(SEQ_NOISE_DIR)/sim.log
 
@@ -60,6 +60,6 @@ test-seq_peak: $(SEQ_UNIT_DIR)/obj/Vozk_tb_seq
 	@rm -rf $(SEQ_PEAK_DIR) && mkdir -p $(SEQ_PEAK_DIR)
 	@$(call coverage_clear,macro,seq_peak)
 	@cd $(SEQ_PEAK_DIR) && set -o pipefail && \
-	  timeout $(SEQ_RUN_GUARD) $(abspath $(SEQ_UNIT_DIR))/obj/Vozk_tb_seq +verilator+seed+$(SEQ_UNIT_SEED) \
+	  timeout $(SEQ_RUN_GUARD) $(abspath $(SEQ_UNIT_DIR))/obj/Vozk_tb_seq +verilator+seed+$(SEQ_UNIT_SEED) +verilator+rand+reset+2 \
 	  +PEAK_CHECK $(call coverage_file,macro,seq_peak,run) 2>&1 | tee sim.log
 	@grep -q '^PASS seq_peak:' $(SEQ_PEAK_DIR)/sim.log

@@ -13,7 +13,7 @@ test-solver_unit:
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Mdir $(SOLVER_UNIT_DIR)/obj -I$(SOLVER_UNIT_DIR) \
 	  --top-module tb_solver $(SOLVER_RTL) dv/tb/solver/tb_solver.sv -o tb_solver
 	@$(call coverage_clear,unit,solver_unit)
-	@set -o pipefail; cd $(SOLVER_UNIT_DIR) && timeout 900 ./obj/tb_solver +verilator+seed+3 \
+	@set -o pipefail; cd $(SOLVER_UNIT_DIR) && timeout 900 ./obj/tb_solver +verilator+seed+3 +verilator+rand+reset+2 \
 	  $(call coverage_file,unit,solver_unit,run) | tee run.log
 	@$(PYTHON) dv/tb/solver/check_solver.py --dir $(SOLVER_UNIT_DIR)
 

@@ -20,10 +20,8 @@ TOP_TB_CFLAGS := -CFLAGS -O1
 TEST_FIRST += $(TOP_TB_MACRO) $(TOP_TB_SMALL)
 FIRST_JOBS ?= $(JOBS)
 
-# Runs start with every register at zero, except top_reset_random, so that a
-# fault seen only from a random state does not hide the other results.
-TOP_TB_RUN_FLAGS := +verilator+seed+$(TOP_TB_SEED) +verilator+rand+reset+0
-TOP_TB_RANDOM_FLAGS := +verilator+seed+$(TOP_TB_SEED) +verilator+rand+reset+2
+# every flop and memory starts at a random value drawn from the fixed seed
+TOP_TB_RUN_FLAGS := +verilator+seed+$(TOP_TB_SEED) +verilator+rand+reset+2
 
 # $(1) build, $(2) its defines
 define top_tb_build

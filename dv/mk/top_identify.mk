@@ -6,8 +6,7 @@ IDENTIFY_DIR := $(BUILD)/identify_tb
 IDENTIFY_CASES := dv/tests/cases
 IDENTIFY_INPUTS := $(IDENTIFY_CASES)/identify_nr_2048.hex $(IDENTIFY_CASES)/identify_nr_8192.hex \
   $(IDENTIFY_CASES)/identify_gains.txt
-# registers start at zero, random initial state is the reset tests' job
-IDENTIFY_RUN_FLAGS := +verilator+seed+5 +verilator+rand+reset+0
+IDENTIFY_RUN_FLAGS := +verilator+seed+5 +verilator+rand+reset+2
 
 # $(1) test, $(2) cycle limit. A test in IDENTIFY_SCORED passes on its
 # scoring script, any other on its own PASS line.
