@@ -408,6 +408,12 @@ top_reset          Two resets in full traffic (12 clocks and 1 clock), with a
                    first clock after each reset. The first pair must leave
                    exactly ``ACT_LATENCY`` clocks later, and every pair after
                    it must be exact.
+top_reset_random   ``top_reset`` after a power-on reset of one clock, on seeds
+                   1 to 6. The Small-cell build holds its power-on reset for 1
+                   to 6 clocks on seeds 1 to 6 and for one clock on seed 7. An
+                   ``ID`` read must complete in the first clock out of the
+                   power-on reset, and 2,000 idle clocks follow it before the
+                   resets in traffic.
 top_regs           Every register word of the build, taken from the field tables of
                    the register description (below), read at its reset value
                    without wait states. Each word is written eight times with
@@ -485,17 +491,17 @@ top_plant          Traffic in bypass into the plant, with a thermal step and a
                    its end line fails.
 =================  ===========================================================
 
-Every test except ``top_reset_random`` starts with all registers at zero
-(``+verilator+rand+reset+0``), so that a fault seen only from a random state
-does not hide the other results. ``top_reset_random`` runs ``top_reset``
-from random register contents (``+verilator+rand+reset+2``). ``+APB_TRACE``
-prints every APB transfer. The Small-cell build runs ``top_bypass``,
-``top_peak_limit``, ``top_regs``, ``top_reset``, ``top_reset_random``,
-``top_errors``, ``top_irq`` and ``top_meet`` as ``top_small_bypass``,
-``top_small_peak_limit``, ``top_small_regs``, ``top_small_reset``,
-``top_small_reset_random``, ``top_small_errors``, ``top_small_irq`` and
-``top_small_meet``, which are part of ``make test``. The identification
-tests are compiled out of it.
+Every top-level and identification run starts with every flop and memory
+at a random value (``+verilator+rand+reset+2``) drawn from a fixed seed,
+which is 1 for the top-level tests and 5 for the identification tests. The
+sequencer, solver and bin fitter unit runs also start from random state on
+their own fixed seeds. ``+APB_TRACE`` prints every APB transfer. The
+Small-cell build runs ``top_bypass``, ``top_peak_limit``, ``top_regs``,
+``top_reset``, ``top_reset_random``, ``top_errors``, ``top_irq`` and
+``top_meet`` as ``top_small_bypass``, ``top_small_peak_limit``,
+``top_small_regs``, ``top_small_reset``, ``top_small_reset_random``,
+``top_small_errors``, ``top_small_irq`` and ``top_small_meet``, which are
+part of ``make test``. The identification tests are compiled out of it.
 
 The register tests take their field table from the register description.
 ``dv/tb/top/ozk_tb_regs_table.py`` reads the field tables of the global and
@@ -659,11 +665,13 @@ top_plant                PA outputs equal to 1.4e-15 of their RMS, all 11,008
                          ORx codes equal, interpolator -68.8 dB against an
                          ideal delay, noise 0.08 dB from the programmed SNR, 35
                          samples over range
-top_reset                2 resets in traffic, 348 register reads at reset
-                         values, 4,504 pairs exact after the resets, first
+top_reset                2 resets in traffic, 384 register reads at reset
+                         values, 4,936 pairs exact after the resets, first
                          access in the first clock out of reset, no reset clock
                          with ``o_dac_valid`` or ``PREADY`` high
-top_reset_random         as ``top_reset``
+top_reset_random         as ``top_reset`` in each of the six runs, and the
+                         first read complete in the first clock out of the
+                         power-on reset
 top_small_bypass         latency 28 clocks in both chains, 12,000 valid pairs
                          equal to their input
 top_small_peak_limit     11,024 pairs at a steady limit and 116 next to a
@@ -676,11 +684,13 @@ top_small_regs           92 words at their reset values, 445 writes accepted
 top_small_irq            all four sources on chain 1
 top_small_errors         as ``top_errors``
 top_small_meet           as ``top_meet``
-top_small_reset          2 resets in traffic, 164 register reads at reset
-                         values, 1,148 pairs exact after the resets, first access
+top_small_reset          2 resets in traffic, 184 register reads at reset
+                         values, 1,268 pairs exact after the resets, first access
                          in the first clock out of reset, no reset clock with
                          ``o_dac_valid`` or ``PREADY`` high
-top_small_reset_random   as ``top_small_reset``
+top_small_reset_random   as ``top_small_reset`` in each of the seven runs, and
+                         the first read complete in the first clock out of the
+                         power-on reset
 =======================  ======================================================
 
 All runs have the RTL assertions enabled.
@@ -841,8 +851,7 @@ the Python mirror of the plant (1.318 with memory, N = 2,048). The
 memoryless PA of the divergence test has Jmax = 1.6, its gain, so that
 5/Jmax fits the Q2.14 step register.
 Step, rho and initial gain are written as unsigned Q2.14 as the register
-map gives them. Registers start at zero in these runs, because random
-initial state is the subject of the reset tests.
+map gives them.
 
 Tests
 ~~~~~
