@@ -936,10 +936,11 @@ identify_align_sweep    Linear memoryless PA, N = 2,048, K = 1, L = 1, window of
 identify_noise_gain     ORx blanked to noise alone (about 104 LSB RMS per component), N = 8,192,
                         alignment programmed, every capture check at its reset value. For L =
                         1, 2, ..., 64 an IDENTIFY is aborted after its first capture and both
-                        OBS banks are read through the capture window. The bank with the
-                        larger energy holds the L repetitions (the other holds L - 1, or
-                        nothing after the first job), and its power divided by L squared must
-                        be 10 log10(L) within 0.5 dB below the power of the L = 1 capture.
+                        OBS banks are read through the capture window. The bank that the
+                        capture unit reads next holds the L repetitions (the other holds
+                        L - 1, or its power-up contents after the first job), and its power
+                        divided by L squared must be 10 log10(L) within 0.5 dB below the
+                        power of the L = 1 capture.
 identify_auto_step      N = 2,048, L = 4, alignment unknown, ``AUTO_STEP`` set, K = 1. Two
                         jobs with ``CH_ALIGN_STEP`` at 0 and at 3/Jmax are aborted at the
                         first phase shown after the update pass, before the baseline capture

@@ -17,8 +17,9 @@
     u_plant.blank(1'b1);
     info("blank_gain", $sformatf("%.3f", u_plant.orx.blank_gain));
 
-    // The first job after reset leaves the second OBS bank empty. Later jobs
-    // hold L and L - 1 repetitions, and the larger sum is the capture.
+    // The two OBS banks hold L and L - 1 repetitions, and the capture is the
+    // bank that the capture unit reads next. The first job after reset never
+    // writes the other bank, which keeps its random power-up contents.
     single = 0.0;
     worst = 0.0;
     figures = "gain";
@@ -33,8 +34,8 @@
       end
       window_energy(CAP_MEM_OBS0, samples, energy[0]);
       window_energy(CAP_MEM_OBS1, samples, energy[1]);
-      sum_energy = energy[0] > energy[1] ? energy[0] : energy[1];
-      other_energy = energy[0] > energy[1] ? energy[1] : energy[0];
+      sum_energy = energy[u_dut.u_dpd.obs_bank];
+      other_energy = energy[!u_dut.u_dpd.obs_bank];
       power = sum_energy / (real'(samples) * real'(repetitions) * real'(repetitions));
       if (log2_l == 0) single = power;
       gain_db = 10.0 * $log10(single / power);
