@@ -159,6 +159,9 @@ module ozk_tb_top
   longint unsigned max_cycles;
   int reset_first_cycle_errors;
   int reset_errors;
+  int power_reset_clocks;
+  bit power_reset_short;
+  longint unsigned power_released;
 
   // identification outputs and the chain under test
   int info_fd;
@@ -323,9 +326,16 @@ module ozk_tb_top
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 200000;
     if (!$value$plusargs("CASES=%s", case_dir)) case_dir = "dv/tests/cases";
 
-    @(posedge clk);
-    reset_dut(8);
-    @(posedge clk);
+    // A run with +POWER_RESET=<clocks> holds i_rst_n low for exactly that
+    // many clocks from time zero and starts the test in the first clock out.
+    power_reset_short = $value$plusargs("POWER_RESET=%d", power_reset_clocks);
+    if (!power_reset_short) begin
+      power_reset_clocks = 8;
+      @(posedge clk);
+    end
+    reset_dut(power_reset_clocks);
+    power_released = cycle + 1;
+    if (!power_reset_short) @(posedge clk);
     set_sink_checking(1'b1);
 
     test_start = 1'b1;
