@@ -1015,6 +1015,16 @@ identify_slip_half50    K = 1, at a loop fraction of 0.48 or 0.50, with the ORx 
                         for repetition 1 of the baseline. OBS must be the sum of repetitions 0,
                         2, 3 and 4 and CAP_REJECTS must count one slip, so no good repetition is
                         rejected and the slipped one is not accepted.
+identify_ref_chain,     Random traffic of its own on every chain, N = 1,024. REF_CAPTURE on chains
+small_ref_chain         2, 3, 1, 0, 2 and 0 in turn (1, 0, 1, 0 and 1 on the Small-cell build),
+                        then MONITOR on chains 3 and 1 (0 and 1), so that each capture follows
+                        one of another chain. Every pair is valid in the first two captures, the
+                        last REF_CAPTURE of the Macro build and the MONITORs, and 60 % of the
+                        pairs of every chain in the others. The last two REF_CAPTUREs set
+                        SLOT_START, with a strobe every 7 valid pairs.
+                        REF must equal N/2 consecutive pairs of the named chain as driven, an
+                        invalid pair as zero, from a valid pair after the command (with its
+                        strobe under SLOT_START).
 identify_verify_limits  After a reference commit and with MARGIN = 0xFFFF, a unity set is loaded
                         through the LUT window and VERIFY must end with ERR_NOT_BETTER logged in
                         PHASE_DECIDE. A second load is verified and aborted in PHASE_BASELINE,

@@ -258,8 +258,9 @@
 `endif
   endtask
 
-  task automatic start_job(input job_e job, input int c, input bit use_ref = 1'b0);
-    reg_write(REG_JOB_CMD, (32'(use_ref) << 8) | (32'(c) << 4) | 32'(job));
+  task automatic start_job(input job_e job, input int c, input bit use_ref = 1'b0,
+                           input bit slot_start = 1'b0);
+    reg_write(REG_JOB_CMD, (32'(slot_start) << 9) | (32'(use_ref) << 8) | (32'(c) << 4) | 32'(job));
     job_start_cycle = u_apb.last_done;
     phase_now = -1;
     iteration_now = 0;

@@ -18,6 +18,8 @@
 `include "ozk_tb_test_plant.svh"
 `OZK_TB_TEST("plant", test_plant())
 
+`include "ozk_tb_test_ref_chain.svh"
+
 `include "ozk_tb_test_regs.svh"
 `OZK_TB_TEST("regs", test_regs())
 
@@ -42,6 +44,8 @@
 
 `include "ozk_tb_test_small_phases.svh"
 `OZK_TB_TEST("small_phases", test_small_phases())
+
+`OZK_TB_TEST("small_ref_chain", test_ref_chain())
 
 `include "ozk_tb_test_small_rollback.svh"
 `OZK_TB_TEST("small_rollback", test_small_rollback())
@@ -104,6 +108,8 @@
 
 `include "ozk_tb_test_lut_load_track.svh"
 `OZK_TB_TEST("lut_load_track", test_lut_load_track())
+
+`OZK_TB_TEST("ref_chain", test_ref_chain())
 
 `include "ozk_tb_test_reidentify_baseline.svh"
 `OZK_TB_TEST("reidentify_baseline", test_reidentify_baseline())
