@@ -1015,6 +1015,11 @@ identify_slip_half50    K = 1, at a loop fraction of 0.48 or 0.50, with the ORx 
                         for repetition 1 of the baseline. OBS must be the sum of repetitions 0,
                         2, 3 and 4 and CAP_REJECTS must count one slip, so no good repetition is
                         rejected and the slipped one is not accepted.
+identify_realign,       Linear static PA, loop delay 80 + f with f = 0.5, 0.3, 0.7 and 0.9 in turn,
+small_realign           ORx at 60 dB SNR, N = 1,024, L = 8, K = 1, lags 60 to 123, two complete
+                        IDENTIFY jobs at each fraction. Each must end with ERR_NONE or
+                        ERR_NOT_BETTER, no capture may reject a repetition, and ``CH_ALIGN_*``
+                        must read ``KNOWN`` and a delay within 0.005 samples of the loop delay.
 identify_ref_chain,     Random traffic of its own on every chain, N = 1,024. REF_CAPTURE on chains
 small_ref_chain         2, 3, 1, 0, 2 and 0 in turn (1, 0, 1, 0 and 1 on the Small-cell build),
                         then MONITOR on chains 3 and 1 (0 and 1), so that each capture follows

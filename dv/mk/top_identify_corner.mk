@@ -6,6 +6,7 @@ $(eval $(call identify_rule,blanking,1000000))
 $(eval $(call identify_rule,narrowband,1000000))
 $(eval $(call identify_rule,swap_strobe,800000))
 $(eval $(call identify_rule,verify_limits,900000))
+$(eval $(call identify_rule,realign,800000))
 $(eval $(call identify_rule,ref_chain,400000))
 
 CORNER_INPUTS := $(IDENTIFY_INPUTS) $(IDENTIFY_CASES)/corner_tone_2048.hex $(IDENTIFY_CASES)/corner_tone.txt

@@ -43,4 +43,5 @@ endef
 
 $(eval $(call small_plain_rule,small_abort_phases,6000000))
 $(eval $(call small_plain_rule,small_corners,2500000))
+$(eval $(call small_plain_rule,small_realign,800000))
 $(eval $(call small_plain_rule,small_ref_chain,400000))

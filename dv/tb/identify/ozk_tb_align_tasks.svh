@@ -1,3 +1,6 @@
+`ifndef OZK_TB_ALIGN_TASKS_SVH
+`define OZK_TB_ALIGN_TASKS_SVH
+
   // identification with the alignment left to the estimate
 
   localparam real FRAC_ONE = 65536.0;
@@ -204,3 +207,5 @@
   task automatic identify_to_update(input longint unsigned limit, output err_e result);
     identify_until(PHASE_UPDATE, limit, result);
   endtask
+
+`endif

@@ -18,6 +18,8 @@
 `include "ozk_tb_test_plant.svh"
 `OZK_TB_TEST("plant", test_plant())
 
+`include "ozk_tb_test_realign.svh"
+
 `include "ozk_tb_test_ref_chain.svh"
 
 `include "ozk_tb_test_regs.svh"
@@ -45,6 +47,7 @@
 `include "ozk_tb_test_small_phases.svh"
 `OZK_TB_TEST("small_phases", test_small_phases())
 
+`OZK_TB_TEST("small_realign", test_realign())
 `OZK_TB_TEST("small_ref_chain", test_ref_chain())
 
 `include "ozk_tb_test_small_rollback.svh"
@@ -109,6 +112,7 @@
 `include "ozk_tb_test_lut_load_track.svh"
 `OZK_TB_TEST("lut_load_track", test_lut_load_track())
 
+`OZK_TB_TEST("realign", test_realign())
 `OZK_TB_TEST("ref_chain", test_ref_chain())
 
 `include "ozk_tb_test_reidentify_baseline.svh"
