@@ -1015,6 +1015,18 @@ identify_slip_half50    K = 1, at a loop fraction of 0.48 or 0.50, with the ORx 
                         for repetition 1 of the baseline. OBS must be the sum of repetitions 0,
                         2, 3 and 4 and CAP_REJECTS must count one slip, so no good repetition is
                         rejected and the slipped one is not accepted.
+identify_slip_tone,     Chain 1 carries five tones (``corner_cases.py``) into the static PA, with no
+small_slip_tone         ORx noise, N = 1,024, lags 52 to 99 and CAP_REJECT_LIMIT = 3. At a loop
+                        delay of 72.494, and again at 72.52, IDENTIFY estimates the alignment,
+                        whose fraction must lie within 0.1 of one half. The first IDENTIFY of the
+                        Macro build (L = 4, K = 1) has the ORx one sample late for repetition 1 of
+                        the baseline, which is scored as in identify_slip. The others (L = 1) are
+                        aborted in their update pass. A clean MONITOR then locates its live shot
+                        from REF, and the next MONITOR runs with the ORx one sample late until
+                        the last ORx pair of that shot has arrived. That shot must be the only
+                        slip counted, the MONITOR must end with ERR_NONE and its REF must come
+                        from the retake. The same follows with the ORx one sample early. No
+                        clean MONITOR may reject a shot.
 identify_realign,       Linear static PA, loop delay 80 + f with f = 0.5, 0.3, 0.7 and 0.9 in turn,
 small_realign           ORx at 60 dB SNR, N = 1,024, L = 8, K = 1, lags 60 to 123, two complete
                         IDENTIFY jobs at each fraction. Each must end with ERR_NONE or

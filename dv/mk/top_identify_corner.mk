@@ -9,7 +9,8 @@ $(eval $(call identify_rule,verify_limits,900000))
 $(eval $(call identify_rule,realign,800000))
 $(eval $(call identify_rule,ref_chain,400000))
 
-CORNER_INPUTS := $(IDENTIFY_INPUTS) $(IDENTIFY_CASES)/corner_tone_2048.hex $(IDENTIFY_CASES)/corner_tone.txt
+CORNER_INPUTS := $(IDENTIFY_INPUTS) $(IDENTIFY_CASES)/corner_tone_2048.hex $(IDENTIFY_CASES)/corner_tone.txt \
+  $(IDENTIFY_CASES)/corner_tones_4096.hex $(IDENTIFY_CASES)/corner_tones.txt
 
 # $(1) test, $(2) cycle limit, scored by score_corner.py
 define corner_rule
@@ -29,6 +30,7 @@ $(eval $(call corner_rule,overrange,400000))
 $(eval $(call corner_rule,slip,1200000))
 $(eval $(call corner_rule,slip_half48,400000))
 $(eval $(call corner_rule,slip_half50,400000))
+$(eval $(call corner_rule,slip_tone,400000))
 
 # regenerates the committed tone case; the tests use the committed files
 .PHONY: corner-cases

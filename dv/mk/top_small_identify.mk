@@ -45,3 +45,5 @@ $(eval $(call small_plain_rule,small_abort_phases,6000000))
 $(eval $(call small_plain_rule,small_corners,2500000))
 $(eval $(call small_plain_rule,small_realign,800000))
 $(eval $(call small_plain_rule,small_ref_chain,400000))
+$(eval $(call small_plain_rule,small_slip_tone,300000))
+test-small_slip_tone: $(IDENTIFY_CASES)/corner_tones_4096.hex $(IDENTIFY_CASES)/corner_tones.txt

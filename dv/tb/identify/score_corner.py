@@ -138,7 +138,7 @@ def score_baseline(run):
 def main():
     test, folder = sys.argv[1], sys.argv[2]
     return score_main(test, f"identify_{test}", folder,
-                      {name: score_baseline for name in ("overrange", "slip", "slip_half48", "slip_half50")})
+                      {name: score_baseline for name in ("overrange", "slip", "slip_half48", "slip_half50", "slip_tone")})
 
 
 if __name__ == "__main__":

@@ -53,6 +53,9 @@
 `include "ozk_tb_test_small_rollback.svh"
 `OZK_TB_TEST("small_rollback", test_small_rollback())
 
+`include "ozk_tb_test_slip_tone.svh"
+`OZK_TB_TEST("small_slip_tone", test_slip_tone())
+
 `include "ozk_tb_test_small_slope.svh"
 `OZK_TB_TEST("small_slope", test_small_slope())
 
@@ -159,6 +162,9 @@
 `include "ozk_tb_test_slip_half.svh"
 `OZK_TB_TEST("slip_half48", test_slip_half(0.48))
 `OZK_TB_TEST("slip_half50", test_slip_half(0.50))
+
+`include "ozk_tb_test_slip_tone.svh"
+`OZK_TB_TEST("slip_tone", test_slip_tone())
 
 `include "ozk_tb_test_swap_strobe.svh"
 `OZK_TB_TEST("swap_strobe", test_swap_strobe())
