@@ -908,6 +908,10 @@ live slip           N = 1,024, D = 37 known, limit 2, ORx at D + 0.3 and       s
                     D + 0.7, noise only, one sample late at D = 9 and at       late, early, D = 9 and the
                     D = 8, and a live shot steady or one sample late after     pattern step: 3 slips,
                     an averaged capture at 12.48 stored its pattern            ERR_CAP_REJECTS; D = 8: kept
+reference chain     N = 1,024 on chain 1 after reset, after a tap gap, at a    1,024 REF samples exact
+                    slot strobe and in a live shot, and on chain 0 after a
+                    capture of chain 1, the other chain valid with its own
+                    signal on every clock
 RAM wrapper         1,024 x 288 and 600 x 64 on macro models, 40,000 clocks    77,579 reads exact
 ==================  =========================================================  ==============================
 

@@ -94,6 +94,11 @@ module ozk_obs_capture
   logic play_new_r;
   logic steer_ready_r;
   orx_stream_t orx_aligned;
+  logic [CHAIN_W-1:0] tap_chain;
+
+  // The tap is taken from the new chain on the start clock, because the pair
+  // loaded then can already be the first of the stream.
+  assign tap_chain = state_r == ST_IDLE && i_start ? i_chain : chain_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -105,7 +110,7 @@ module ozk_obs_capture
     end else begin
       steer_ready_r <= i_steer_ready;
       orx_r.valid <= i_orx.valid && i_steer_ready;
-      tap_r.valid <= i_tap[chain_r].valid;
+      tap_r.valid <= i_tap[tap_chain].valid;
       play_valid_r <= i_play_valid;
       play_new_r <= i_play_new;
     end
@@ -114,8 +119,8 @@ module ozk_obs_capture
   always_ff @(posedge i_clk) begin
     orx_r.over <= i_orx.over;
     orx_r.pair <= i_orx.pair;
-    tap_r.slot <= i_tap[chain_r].slot;
-    tap_r.pair <= i_tap[chain_r].pair;
+    tap_r.slot <= i_tap[tap_chain].slot;
+    tap_r.pair <= i_tap[tap_chain].pair;
     play_index_r <= i_play_index;
     orx_lane1_r <= orx_r.pair[1];
     orx_lane1_valid_r <= orx_r.valid;

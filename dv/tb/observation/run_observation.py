@@ -103,6 +103,10 @@ class Stimulus:
         self.tap_valid = np.zeros(clocks, int)
         self.tap_slot = np.zeros(clocks, int)
         self.tap = np.zeros((clocks, 2, 2), int)
+        # tap of the chain that is not captured
+        self.other_valid = np.zeros(clocks, int)
+        self.other_slot = np.zeros(clocks, int)
+        self.other_tap = np.zeros((clocks, 2, 2), int)
 
     def write(self, path):
         lines = []
@@ -112,16 +116,23 @@ class Stimulus:
             for lane in (1, 0):
                 orx = (orx << 14) | (int(self.orx[t, lane, 0]) & mask14)
                 orx = (orx << 14) | (int(self.orx[t, lane, 1]) & mask14)
-            tap = 0
+            tap = other = 0
             for lane in (1, 0):
                 tap = (tap << 16) | (int(self.tap[t, lane, 0]) & mask16)
                 tap = (tap << 16) | (int(self.tap[t, lane, 1]) & mask16)
-            word = (int(self.play_valid[t]) << 139) | (int(self.play_new[t]) << 138) \
+                other = (other << 16) | (int(self.other_tap[t, lane, 0]) & mask16)
+                other = (other << 16) | (int(self.other_tap[t, lane, 1]) & mask16)
+            word = (int(self.other_valid[t]) << 205) | (int(self.other_slot[t]) << 204) | (other << 140) \
+                | (int(self.play_valid[t]) << 139) | (int(self.play_new[t]) << 138) \
                 | ((int(self.play_index[t]) & 0x1FFF) << 125) | (int(self.orx_valid[t]) << 124) \
                 | ((int(self.orx_over[t]) & 3) << 122) | (orx << 66) | (int(self.tap_valid[t]) << 65) \
                 | (int(self.tap_slot[t]) << 64) | tap
-            lines.append(f"{word:036x}")
+            lines.append(f"{word:052x}")
         pathlib.Path(path).write_text("\n".join(lines) + "\n")
+
+
+STIMULUS_FIELDS = ("play_valid", "play_new", "play_index", "orx_valid", "orx_over", "orx", "tap_valid",
+                   "tap_slot", "tap", "other_valid", "other_slot", "other_tap")
 
 
 def pack_word(samples_i, samples_q, width):
@@ -1045,8 +1056,7 @@ def half_sample_case(sim, workdir, rng, frac, stepped):
     again, _, _, again_clocks = stepped_stimulus(rng, n, delay, frac, gain, signal=signal, step=stepped)
 
     both = Stimulus(clocks + again_clocks)
-    for name in ("play_valid", "play_new", "play_index", "orx_valid", "orx_over", "orx", "tap_valid",
-                 "tap_slot", "tap"):
+    for name in STIMULUS_FIELDS:
         getattr(both, name)[:clocks] = getattr(stim, name)
         getattr(both, name)[clocks:] = getattr(again, name)
     both.write(workdir / "stim.hex")
@@ -1287,8 +1297,7 @@ def live_pattern_case(sim, workdir, rng, stepped):
     live_clocks = (LIVE_LIMIT + 1) * (n // 2 + GAP_CLOCKS + 12) + 200
     live = live_stimulus(rng, live_clocks, plant + int(stepped))
     both = Stimulus(clocks + live_clocks)
-    for name in ("play_valid", "play_new", "play_index", "orx_valid", "orx_over", "orx", "tap_valid",
-                 "tap_slot", "tap"):
+    for name in STIMULUS_FIELDS:
         getattr(both, name)[:clocks] = getattr(stim, name)
         getattr(both, name)[clocks:] = getattr(live, name)
     both.write(workdir / "stim.hex")
@@ -1701,6 +1710,76 @@ def farrow_figure():
     return worst
 
 
+def chain_traffic(stim, rng, lines):
+    """Own signals on the captured chain and on the other one, valid on every clock of lines."""
+    for tap in (stim.tap, stim.other_tap):
+        xi, xq = quantize(band_limited(2 * len(lines), rng), REF_FULL, 16)
+        for lane in (0, 1):
+            tap[lines, lane, 0] = xi[lane::2]
+            tap[lines, lane, 1] = xq[lane::2]
+    stim.tap_valid[lines] = 1
+    stim.other_valid[lines] = 1
+
+
+def reference_chain_case(sim, workdir, rng, name):
+    """REF captured on a chain other than the previous capture's, the other chain carrying traffic."""
+    log2_n = 10
+    n = 1 << log2_n
+    clocks = n // 2 + 200
+    cap_at = 20
+    delay = 20
+    again = name == "change"
+    stim = Stimulus(clocks * (2 if again else 1))
+    chain_traffic(stim, rng, np.arange(stim.clocks))
+    strobe = name == "strobe"
+    if name == "gap":
+        stim.tap_valid[cap_at:cap_at + 3] = 0
+    if strobe:
+        stim.other_slot[cap_at:cap_at + 2] = 1
+        stim.tap_slot[cap_at + 9] = 1
+    live = name == "live"
+    if live:
+        stim.orx_valid[:] = 1
+        stim.orx[:] = rng.integers(-4000, 4000, (stim.clocks, 2, 2))
+    start = clocks + cap_at if again else cap_at
+    t0 = model_live_start(stim, start, strobe)
+    check(stim.other_valid[start] and np.any(stim.other_tap[start] != stim.tap[start]),
+          f"{name}: the other chain does not present its own pair on the start clock")
+    stim.write(workdir / "stim.hex")
+    args = {"log2_n": log2_n, "mode": 2 if live else 0, "clocks": clocks, "cap_at": cap_at,
+            "strobe": int(strobe), "chain": 1, "settle": 0, "watchdog": 100000, "limit": 0, "blank": 0,
+            "dump": n // 8}
+    if live:
+        args["delay"] = delay
+    if again:
+        args.update({"again": clocks, "again_at": cap_at, "again_chain": 0})
+    run_sim(sim, workdir, "reference_chain", args)
+    events = read_events(workdir)
+    check(len(events["done"]) == (2 if again else 1) and not events["fail"],
+          f"{name}: done {events['done']} fail {events['fail']}")
+    ref, obs = live_samples(stim, t0, n, delay if live else 0)
+    memories = read_dump(workdir, n // 8)
+    got_i, got_q = memory_samples(memories, 0, n)
+    bad = np.nonzero((got_i != ref[:, 0]) | (got_q != ref[:, 1]))[0]
+    check(len(bad) == 0, f"{name}: {len(bad)} REF samples differ from the named chain, first at {bad[:4]},"
+          f" got {got_i[bad[:1]]},{got_q[bad[:1]]} expected {ref[bad[:1]]}")
+    if live:
+        compare_obs(memories, events["end"][1], obs, n, name)
+    check_grants(workdir)
+    return t0 - start
+
+
+def test_reference_chain(sim, workdir, rng):
+    """REF of the named chain after reset, after a gap, at a strobe, after another chain and live."""
+    lines = []
+    for name in ("reset", "gap", "strobe", "change", "live"):
+        sub = workdir / name
+        sub.mkdir(parents=True, exist_ok=True)
+        wait = reference_chain_case(sim, sub, rng, name)
+        lines.append(f"{name} started {wait} clocks after the start")
+    return "reference on the named chain, 1,024 REF samples exact: " + ", ".join(lines)
+
+
 TESTS = {
     "slots": test_slots,
     "averaged": test_averaged,
@@ -1722,6 +1801,7 @@ TESTS = {
     "half_sample": test_half_sample,
     "live_slip": test_live_slip,
     "fail_restart": test_fail_restart,
+    "reference_chain": test_reference_chain,
 }
 
 ALIGN_TESTS = {

@@ -4,7 +4,7 @@ module tb_observation;
   localparam int CHAINS = 2;
   localparam int MAX_CLOCKS = 40000;
   localparam int MAX_PRELOAD = 3 * CAP_WORDS;
-  localparam int STIM_W = 144;
+  localparam int STIM_W = 208;
   localparam int PRELOAD_W = 336;
   localparam int WATCHDOG_CLOCKS = 400000;
 
@@ -173,6 +173,7 @@ module tb_observation;
   int again_at = -1;
   int again_mode = -1;
   int again_watchdog = 0;
+  int again_chain = -1;
 
   logic [STIM_W-1:0] stim[MAX_CLOCKS];
   logic [PRELOAD_W-1:0] preload[MAX_PRELOAD];
@@ -345,7 +346,8 @@ module tb_observation;
     end
   endtask
 
-  // stimulus, one line a clock: play valid, play new, play index, ORx, tap
+  // stimulus, one line a clock: tap of the other chains, play valid, play new,
+  // play index, ORx, tap of the captured chain
   task automatic drive(input int line);
     logic [STIM_W-1:0] word;
     word = stim[line];
@@ -355,9 +357,17 @@ module tb_observation;
     orx.valid <= word[124];
     orx.over <= word[123:122];
     orx.pair <= word[121:66];
-    tap[cap_chain].valid <= word[65];
-    tap[cap_chain].slot <= word[64];
-    tap[cap_chain].pair <= word[63:0];
+    for (int c = 0; c < CHAINS; c++) begin
+      if (c == int'(cap_chain)) begin
+        tap[c].valid <= word[65];
+        tap[c].slot  <= word[64];
+        tap[c].pair  <= word[63:0];
+      end else begin
+        tap[c].valid <= word[205];
+        tap[c].slot  <= word[204];
+        tap[c].pair  <= word[203:140];
+      end
+    end
   endtask
 
   initial begin
@@ -383,6 +393,7 @@ module tb_observation;
     void'($value$plusargs("again_at=%d", again_at));
     void'($value$plusargs("again_mode=%d", again_mode));
     void'($value$plusargs("again_watchdog=%d", again_watchdog));
+    void'($value$plusargs("again_chain=%d", again_chain));
 
     cap_cfg = '0;
     align   = '0;
@@ -507,6 +518,7 @@ module tb_observation;
       $fwrite(event_file, "again %0d\n", cycle + 1);
       if (again_mode >= 0) cap_mode = cap_mode_e'(again_mode);
       if (again_watchdog > 0) cap_cfg.watchdog = 32'(again_watchdog);
+      if (again_chain >= 0) cap_chain = CHAIN_W'(again_chain);
       for (int line = clocks; line < clocks + again_clocks; line++) begin
         drive(line);
         cap_start <= line == clocks + again_at;
