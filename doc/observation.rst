@@ -260,7 +260,9 @@ as late. Otherwise, as in the
 first capture of an identification, ``w`` is the committed OBS sum with its
 four lowest bits dropped, and the first accepted repetition is not checked.
 The sequencer must therefore present ``known`` low until the alignment of the
-identification is found.
+identification is found. The OBS sum is always compared with the flat
+pattern, whatever pattern the chain has stored, because a repetition that has
+not slipped peaks symmetrically at lag 0 against it.
 
 A live shot has D applied at capture time, since OBS index ``j`` holds the
 ORx sample that arrived D samples after REF sample ``j``. Its window is
@@ -615,8 +617,8 @@ capture holds no correlated signal. In both cases ``known`` is low and the
 gain is that of ``i_align``.
 
 The slip pattern of the chain is stored with the result, together with the
-lag of the search peak that it was measured at. The slip check uses it while
-that lag is D or D + 1 of the chain's alignment (see the slip check above).
+lag of the search peak that it was measured at. The slip check above gives
+when it is used.
 
 While the alignment runs, ``o_cond`` shows no valid pair and ``o_cond_busy``
 stays low. Neither ``i_cond_start`` nor ``i_cap_start`` may be raised then,
@@ -912,6 +914,9 @@ reference chain     N = 1,024 on chain 1 after reset, after a tap gap, at a    1
                     slot strobe and in a live shot, and on chain 0 after a
                     capture of chain 1, the other chain valid with its own
                     signal on every clock
+identify again      N = 1,024, L = 8, delay 40.5, 40.3, 40.7 and 40.9 aligned  all kept
+                    on a first capture, then a second capture with that
+                    delay and ``known`` low
 RAM wrapper         1,024 x 288 and 600 x 64 on macro models, 40,000 clocks    77,579 reads exact
 ==================  =========================================================  ==============================
 

@@ -385,14 +385,16 @@ module ozk_observation
   // alignment in force, because an estimate just under a whole delay (65 and
   // 0.9996 for a plant at 66) would otherwise show its peak on lag +1. Any
   // other alignment, such as one written over APB, is checked around its
-  // nearest whole sample with the flat pattern.
+  // nearest whole sample with the flat pattern. A repetition that has not
+  // slipped peaks symmetrically at lag 0 against the committed sum, so that
+  // window always takes the flat pattern.
   logic pattern_near;
   logic use_pattern;
   logic live_lag;
 
   assign pattern_near = pattern_delay_r[i_cap_chain] == i_align.delay
       || pattern_delay_r[i_cap_chain] == i_align.delay + 1'b1;
-  assign use_pattern = pattern_valid_r[i_cap_chain] && pattern_near;
+  assign use_pattern = i_align.known && pattern_valid_r[i_cap_chain] && pattern_near;
 
   // A live capture has already taken D out of OBS, so its window lags REF
   // by the centre lag less D, which is 0 or 1.

@@ -1780,6 +1780,69 @@ def test_reference_chain(sim, workdir, rng):
     return "reference on the named chain, 1,024 REF samples exact: " + ", ".join(lines)
 
 
+def identify_again_case(sim, workdir, rng, frac):
+    """Alignment on a first capture, then a capture of the same plant with the alignment unknown."""
+    log2_n, log2_l = 10, 3
+    n, l_reps = 1 << log2_n, 1 << log2_l
+    delay, settle, limit, first, lags = 40, 20, 3, 24, 32
+    gain = 0.6 * np.exp(0.9j)
+    clocks = l_reps * (n // 2 + GAP_CLOCKS) + 200
+    signal = band_limited(n, rng)
+    entries, ref = ref_preload(signal)
+    noise = np.random.default_rng(rng.integers(1 << 30))
+    stim = Stimulus(clocks)
+    playback_stimulus(stim, n, start=3, index0=8)
+    orx_from_playback(stim, ref / REF_FULL, gain, delay + frac, noise, noise_lsb=2.0)
+    _, sums, _, result = model_averaged(stim, 5, n, l_reps, settle, limit, 0, None, slip_rule(None))
+    check(result is not None and result[0] == "done", f"model of the first capture: {result}")
+    first_estimate = search_model(sums, ref, first, lags)
+    check(first_estimate is not None, "model search out of window")
+    y = (sums[:SEARCH_SAMPLES, 0] >> 4) + 1j * (sums[:SEARCH_SAMPLES, 1] >> 4)
+    m = np.arange(SEARCH_SAMPLES)
+    searched = int(np.floor(first_estimate))
+    pattern = [abs(np.sum(y * np.conj(ref[(m - d) % n]))) ** 2 for d in (searched - 1, searched, searched + 1)]
+
+    again, _, _, again_clocks = stepped_stimulus(rng, n, delay, frac, gain, signal=signal, step=False)
+    both = Stimulus(clocks + again_clocks)
+    for name in STIMULUS_FIELDS:
+        getattr(both, name)[:clocks] = getattr(stim, name)
+        getattr(both, name)[clocks:] = getattr(again, name)
+    both.write(workdir / "stim.hex")
+    write_preload(workdir / "preload.hex", entries)
+    run_sim(sim, workdir, "identify_again", {
+        "log2_n": log2_n, "log2_l": log2_l, "mode": 1, "clocks": clocks, "cap_at": 5, "settle": settle,
+        "watchdog": 100000, "limit": limit, "blank": 0, "preload": len(entries), "align_at": 3,
+        "window_start": first, "window_lags": lags, "again": again_clocks, "again_at": 10, "again_known": 0,
+        "dump": 0})
+    events = read_events(workdir)
+    check(len(events["align"]) == 1 and events["align"][0][1] == 1, f"alignment {events['align']}")
+    aligned = events["align"][0][6] + events["align"][0][7] / 65536
+    check(abs(aligned - delay - frac) <= 0.005, f"alignment {aligned:.4f} for {delay + frac}")
+
+    # the alignment is unknown again, so the window is the committed sum with the flat pattern
+    reps, _, counts, expected = model_averaged(again, 10, n, l_reps, settle, limit, 0, None, slip_rule(None))
+    check(expected is not None and expected[0] == "done" and counts == [0, 0, 0, 0],
+          f"model of the second capture: {expected} {counts}")
+    base = events["again"]
+    check(len(events["done"]) == 2 and not events["fail"] and events["done"][1][0] - base == expected[1],
+          f"second capture at {delay + frac}: done {events['done']} fail {events['fail']}, model done at"
+          f" {expected[1]}, reject counts {events['decide'][-1][1:5]}")
+    check(events["decide"][-1][1:5] == counts, f"reject counts {events['decide'][-1][1:5]}")
+    check_grants(workdir)
+    return aligned, [p / pattern[1] for p in pattern]
+
+
+def test_identify_again(sim, workdir, rng):
+    """A chain aligned once is captured again with the alignment unknown, as a new IDENTIFY does."""
+    lines = []
+    for frac in (0.5, 0.3, 0.7, 0.9):
+        sub = workdir / f"f{int(frac * 10)}"
+        sub.mkdir(parents=True, exist_ok=True)
+        aligned, pattern = identify_again_case(sim, sub, rng, frac)
+        lines.append(f"{aligned:.4f} (stored pattern {pattern[0]:.2f}, 1, {pattern[2]:.2f})")
+    return "identified again with the alignment unknown, every repetition kept: " + ", ".join(lines)
+
+
 TESTS = {
     "slots": test_slots,
     "averaged": test_averaged,
@@ -1802,6 +1865,7 @@ TESTS = {
     "live_slip": test_live_slip,
     "fail_restart": test_fail_restart,
     "reference_chain": test_reference_chain,
+    "identify_again": test_identify_again,
 }
 
 ALIGN_TESTS = {

@@ -174,6 +174,7 @@ module tb_observation;
   int again_mode = -1;
   int again_watchdog = 0;
   int again_chain = -1;
+  int again_known = -1;
 
   logic [STIM_W-1:0] stim[MAX_CLOCKS];
   logic [PRELOAD_W-1:0] preload[MAX_PRELOAD];
@@ -394,6 +395,7 @@ module tb_observation;
     void'($value$plusargs("again_mode=%d", again_mode));
     void'($value$plusargs("again_watchdog=%d", again_watchdog));
     void'($value$plusargs("again_chain=%d", again_chain));
+    void'($value$plusargs("again_known=%d", again_known));
 
     cap_cfg = '0;
     align   = '0;
@@ -519,6 +521,7 @@ module tb_observation;
       if (again_mode >= 0) cap_mode = cap_mode_e'(again_mode);
       if (again_watchdog > 0) cap_cfg.watchdog = 32'(again_watchdog);
       if (again_chain >= 0) cap_chain = CHAIN_W'(again_chain);
+      if (again_known >= 0) align.known = again_known != 0;
       for (int line = clocks; line < clocks + again_clocks; line++) begin
         drive(line);
         cap_start <= line == clocks + again_at;
