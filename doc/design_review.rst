@@ -83,7 +83,7 @@ First review
      - ``make test-actuator_bitexact`` and ``make test-top_bypass`` (28 clocks), ``make synth`` (actuator at the slow corner)
    * - Slip check rejected noise-only repetitions, so L = 64 never completed
      - medium
-     - Slip test decides only above a lag-0 coherence threshold
+     - Slip test decides only above a coherence threshold
      - ``make test-observation_unit`` (noise only, L = 64, averaging gain 17.82 dB), ``make test-identify_noise_gain`` (L = 1 to 64 at the top level)
    * - Exact peak guard turned round-to-nearest scaling into clips of up to
        16% of the limit

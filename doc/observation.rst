@@ -292,8 +292,11 @@ seen in the next one.
 With ``Q(l) = |C(l)|^2`` and the stored pattern ``P(l)``, the repetition is
 rejected as slipped when both of the following hold:
 
-* ``Q(0) > COHERENCE * Ey * Ew``, with ``CAP_SLIP_COHERENCE`` in unsigned
-  Q1.15. Noise-only input stays below it and is accepted.
+* ``max(Q(-1), Q(0), Q(1)) > COHERENCE * Ey * Ew``, with
+  ``CAP_SLIP_COHERENCE`` in unsigned Q1.15. Noise-only input stays below it
+  and is accepted. The largest lag is taken because a one-sample slip from a
+  fraction near one half leaves lag 0 about 1.5 samples from the signal,
+  where a signal filling the 200 MHz band keeps only about 0.42 of its power.
 * ``Q(1)^2 * P(-1) > Q(0)^2 * P(1)`` (late by one sample) or
   ``Q(-1)^2 * P(1) > Q(0)^2 * P(-1)`` (early by one sample).
 
@@ -895,10 +898,11 @@ slip, REF           the same with D = 9 known and REF preloaded                2
 slip, steady        N = 2,048, L = 8, D = 14 known, delay 14.3                 all kept, 2,048 sums exact
 noise gain          N = 1,024, L = 64, noise only, every check enabled,        all kept, gain 17.82 dB
                     gain within 0.5 dB of 18.06 dB
-slip threshold      the stepped capture of slip, REF, with                     17,866: all kept,
-                    CAP_SLIP_COHERENCE once just over and once just under the  17,177: 4 slips, ERR_CAP_REJECTS
-                    lag-0 coherence of the stepped repetitions (17,351 to
-                    17,688), in the same power of two as the lag-0 power
+slip threshold      the stepped capture of slip, REF, with                     31,492: all kept,
+                    CAP_SLIP_COHERENCE once just over and once just under the  30,610: 4 slips, ERR_CAP_REJECTS
+                    coherence of the largest lag of the stepped repetitions
+                    (30,920 to 31,179), in the same power of two as the
+                    power of that lag
 search budget       N = 8,192, L = 1, window 40 to 295, delay 217.3,           17,345 clocks (limit 15,000,
                     timed from i_align_start to the result                     failing), estimate 217.2998
 half sample         N = 1,024, L = 8, delay 12.48 and 12.50, aligned on a      stored pattern, steady: all
@@ -917,6 +921,9 @@ reference chain     N = 1,024 on chain 1 after reset, after a tap gap, at a    1
 identify again      N = 1,024, L = 8, delay 40.5, 40.3, 40.7 and 40.9 aligned  all kept
                     on a first capture, then a second capture with that
                     delay and ``known`` low
+largest lag         delay 12.545 and 12.6 aligned on a first capture, then an  steady: all kept, late: 4
+                    averaged capture (L = 8) or a live shot, steady or one     slips (live shot 3),
+                    sample late, CAP_SLIP_COHERENCE 0.5                        ERR_CAP_REJECTS
 RAM wrapper         1,024 x 288 and 600 x 64 on macro models, 40,000 clocks    77,579 reads exact
 ==================  =========================================================  ==============================
 

@@ -476,7 +476,7 @@ Observation
      - COHERENCE
      - RW
      - 0x4000
-     - Lag-0 coherence, unsigned Q1.15, below which the slip check does not decide.
+     - Coherence of the largest of the three slip lags, unsigned Q1.15, below which the slip check does not decide.
    * - 0x0068
      - CAP_WINDOW_PAGE
      - 2:0

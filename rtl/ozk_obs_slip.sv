@@ -470,42 +470,80 @@ module ozk_obs_slip
     end
   end
 
-  // squared lag powers, and leading ones of the lag-0 power and the limit
+  // squared lag powers, the largest lag power and the leading one of the limit
   localparam int LAG_EARLY = 0;
   localparam int LAG_CENTER = 1;
   localparam int LAG_LATE = 2;
   localparam int WIDE_W = LAG_POWER_W + 1;
 
   logic [SLIP_LAGS-1:0][SQUARE_W-1:0] power_square_r;
-  pos_t center_msb_r;
+  logic early_over_center;
+  logic late_over_center;
+  logic late_over_early;
+  logic [LAG_POWER_W-1:0] peak_power;
+  logic [LAG_POWER_W-1:0] peak_power_r;
   pos_t limit_msb_r;
-  logic center_zero_r;
   logic limit_zero_r;
+
+  assign early_over_center = power_r[LAG_EARLY] > power_r[LAG_CENTER];
+  assign late_over_center  = power_r[LAG_LATE] > power_r[LAG_CENTER];
+  assign late_over_early   = power_r[LAG_LATE] > power_r[LAG_EARLY];
+
+  always_comb begin
+    if (late_over_center && late_over_early) begin
+      peak_power = power_r[LAG_LATE];
+    end else if (early_over_center) begin
+      peak_power = power_r[LAG_EARLY];
+    end else begin
+      peak_power = power_r[LAG_CENTER];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (stage_r[4]) begin
       for (int l = 0; l < SLIP_LAGS; l++) begin
         power_square_r[l] <= power_r[l][LAG_POWER_W-1-:MANT_W] * power_r[l][LAG_POWER_W-1-:MANT_W];
       end
-      center_msb_r  <= msb_index(CORR_MAG_W'(power_r[LAG_CENTER]));
-      limit_msb_r   <= msb_index(CORR_MAG_W'(limit_r));
-      center_zero_r <= power_r[LAG_CENTER] == '0;
-      limit_zero_r  <= limit_r == '0;
+      peak_power_r <= peak_power;
+      limit_msb_r  <= msb_index(CORR_MAG_W'(limit_r));
+      limit_zero_r <= limit_r == '0;
     end
   end
 
-  // lag-0 power against the limit, both as leading-one exponent and mantissa
-  logic [ EXP_W-1:0] center_exp_r;
+  // leading one of the largest lag power
+  pos_t peak_msb_r;
+  logic peak_zero_r;
+
+  always_ff @(posedge i_clk) begin
+    if (stage_r[5]) begin
+      peak_msb_r  <= msb_index(CORR_MAG_W'(peak_power_r));
+      peak_zero_r <= peak_power_r == '0;
+    end
+  end
+
+  // largest lag power against the limit, both as leading-one exponent and mantissa
+  logic [ EXP_W-1:0] peak_exp_r;
   logic [ EXP_W-1:0] limit_exp_r;
-  logic [WIDE_W-1:0] center_norm_r;
+  logic [WIDE_W-1:0] peak_norm_r;
   logic [WIDE_W-1:0] limit_norm_r;
 
   always_ff @(posedge i_clk) begin
     if (stage_r[5]) begin
-      center_exp_r  <= EXP_W'(center_msb_r) + EXP_W'(corr_shift_r) + EXP_W'(corr_shift_r);
-      limit_exp_r   <= EXP_W'(limit_msb_r) + rhs_exp_r;
-      center_norm_r <= WIDE_W'(power_r[LAG_CENTER]) << (pos_t'(WIDE_W - 1) - center_msb_r);
-      limit_norm_r  <= WIDE_W'(limit_r) << (pos_t'(WIDE_W - 1) - limit_msb_r);
+      limit_exp_r  <= EXP_W'(limit_msb_r) + rhs_exp_r;
+      limit_norm_r <= WIDE_W'(limit_r) << (pos_t'(WIDE_W - 1) - limit_msb_r);
+    end
+    if (stage_r[6]) begin
+      peak_exp_r  <= EXP_W'(peak_msb_r) + EXP_W'(corr_shift_r) + EXP_W'(corr_shift_r);
+      peak_norm_r <= WIDE_W'(peak_power_r) << (pos_t'(WIDE_W - 1) - peak_msb_r);
+    end
+  end
+
+  logic coherent_r;
+
+  always_ff @(posedge i_clk) begin
+    if (stage_r[7]) begin
+      coherent_r <= !peak_zero_r && (limit_zero_r || peak_exp_r > limit_exp_r
+          || peak_exp_r == limit_exp_r && peak_norm_r > limit_norm_r);
     end
   end
 
@@ -524,7 +562,6 @@ module ozk_obs_slip
   logic [SCORES-1:0][SQUARE_W-1:0] score_low_r;
   logic [SCORES-1:0][SQUARE_W-1:0] score_high_r;
   logic [SCORES-1:0][SCORE_W-1:0] score_r;
-  logic coherent_r;
 
   always_comb begin
     score_power[SCORE_LATE_SHIFTED] = power_square_r[LAG_LATE];
@@ -543,8 +580,6 @@ module ozk_obs_slip
         score_low_r[k]  <= score_power[k][HALF_W-1:0] * score_pattern[k];
         score_high_r[k] <= score_power[k][SQUARE_W-1:HALF_W] * score_pattern[k];
       end
-      coherent_r <= !center_zero_r && (limit_zero_r || center_exp_r > limit_exp_r
-          || center_exp_r == limit_exp_r && center_norm_r > limit_norm_r);
     end
   end
 

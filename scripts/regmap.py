@@ -60,7 +60,7 @@ reg(G,0x05C,"CAP_REJECT_LIMIT","Rejected repetitions allowed per capture.",[
 reg(G,0x060,"CAP_BLANK_THRESHOLD","Blanking threshold of the observation checks.",[
  (31,0,"THRESHOLD","RW","0x00001000","Repetition energy below which it counts as blanked.")])
 reg(G,0x064,"CAP_SLIP_COHERENCE","Coherence threshold of the slip check.",[
- (15,0,"COHERENCE","RW","0x4000","Lag-0 coherence, unsigned Q1.15, below which the slip check does not decide.")])
+ (15,0,"COHERENCE","RW","0x4000","Coherence of the largest of the three slip lags, unsigned Q1.15, below which the slip check does not decide.")])
 reg(G,0x068,"CAP_WINDOW_PAGE","Capture window page.",[
  (2,0,"MEM","RW","0","Memory shown in the capture window (cap_mem_e): 0 REF, 1 PLAY0, 2 PLAY1, 3 OBS0, 4 OBS1."),
  (8,8,"PAGE","RW","0","Sample index bit 12 of the window.")])

@@ -388,7 +388,7 @@ def slip_rule(ref=None, delay=0, coherence=0x4000, pattern=(1.0, 1.0, 1.0)):
         if ref is None and accepted == 0:
             return False
         power, y_energy, w_energy = slip_measure(stim, t0, start_index, sums, ref, delay)
-        if not power[1] > coherence / 32768 * y_energy * w_energy:
+        if not max(power) > coherence / 32768 * y_energy * w_energy:
             return False
         early, center, late = power
         return bool(late ** 2 * pattern[0] > center ** 2 * pattern[2]
@@ -991,20 +991,20 @@ def threshold_case(sim, workdir, stim, entries, ref, clocks, coherence, delay):
 
 
 def test_slip_threshold(sim, workdir, rng):
-    """Lag-0 coherence just under and just over CAP_SLIP_COHERENCE after a one-sample step.
+    """Coherence just under and just over CAP_SLIP_COHERENCE after a one-sample step.
 
-    The threshold is placed in the same power of two as the lag-0 power of the stepped
+    The threshold is placed in the same power of two as the largest lag power of the stepped
     repetitions, so the decision rests on the mantissa comparison and not on the exponents."""
     n, delay = 1024, 9
     stim, entries, ref, clocks = stepped_stimulus(rng, n, delay, 0.25, 0.6 * np.exp(0.9j))
     reps, sums, _, _ = model_averaged(stim, 10, n, 8, 20, 255, 0, None)
     stepped = [slip_measure(stim, r["first"], r["start_index"], sums, ref, delay) for r in reps[2:8]]
-    ratios = [power[1] / (y_energy * w_energy) * COHERENCE_FULL for power, y_energy, w_energy in stepped]
+    ratios = [max(power) / (y_energy * w_energy) * COHERENCE_FULL for power, y_energy, w_energy in stepped]
 
     def same_binade(coherence):
         for power, y_energy, w_energy in stepped:
             limit = coherence / COHERENCE_FULL * y_energy * w_energy
-            low, high = np.log2(power[1]), np.log2(limit)
+            low, high = np.log2(max(power)), np.log2(limit)
             if np.floor(low) == np.floor(high) and low % 1 > 0.01 and high % 1 < 0.9:
                 return True
         return False
@@ -1026,7 +1026,7 @@ def test_slip_threshold(sim, workdir, rng):
 HALF_SAMPLE_COHERENCE = 0x1000
 
 
-def half_sample_case(sim, workdir, rng, frac, stepped):
+def half_sample_case(sim, workdir, rng, frac, stepped, coherence=HALF_SAMPLE_COHERENCE):
     """Alignment on a first capture, then a second capture checked against the stored pattern."""
     log2_n, log2_l = 10, 3
     n, l_reps = 1 << log2_n, 1 << log2_l
@@ -1063,7 +1063,7 @@ def half_sample_case(sim, workdir, rng, frac, stepped):
     write_preload(workdir / "preload.hex", entries)
     run_sim(sim, workdir, "half_sample", {
         "log2_n": log2_n, "log2_l": log2_l, "mode": 1, "clocks": clocks, "cap_at": 5, "settle": settle,
-        "watchdog": 100000, "limit": limit, "blank": 0, "coherence": HALF_SAMPLE_COHERENCE,
+        "watchdog": 100000, "limit": limit, "blank": 0, "coherence": coherence,
         "preload": len(entries), "align_at": 3, "window_start": first, "window_lags": lags,
         "again": again_clocks, "again_at": 10, "dump": 0})
     events = read_events(workdir)
@@ -1079,7 +1079,7 @@ def half_sample_case(sim, workdir, rng, frac, stepped):
         centre, pattern = searched, searched_pattern
     else:
         centre, pattern = delay_found + (frac_found >> 15), (1.0, 1.0, 1.0)
-    rule = slip_rule(ref, centre, HALF_SAMPLE_COHERENCE, pattern)
+    rule = slip_rule(ref, centre, coherence, pattern)
     reps, _, counts, expected = model_averaged(again, 10, n, l_reps, settle, limit, 0, None, rule)
     check(expected is not None, "model of the second capture has no outcome")
     base = events["again"]
@@ -1197,7 +1197,7 @@ def live_slip_decision(ref, obs, lag, coherence, pattern):
         y_energy += np.sum(np.abs(y[1:7]) ** 2)
         w_energy += np.sum(np.abs(w[1:7]) ** 2)
     early, center, late = np.abs(corr) ** 2
-    coherent = center / (y_energy * w_energy) * 32768 / coherence
+    coherent = max(early, center, late) / (y_energy * w_energy) * 32768 / coherence
     if not coherent > 1:
         return False, coherent
     return bool(late ** 2 * pattern[0] > center ** 2 * pattern[2]
@@ -1269,14 +1269,11 @@ def live_slip_case(sim, workdir, rng, delay, frac, plant_delay, signal=True):
     return expected[0], counts, min(shot["coherent"] for shot in shots)
 
 
-def live_pattern_case(sim, workdir, rng, stepped):
-    """Alignment with a stored pattern on an averaged capture, then a live shot checked with it.
-
-    A shot one sample late from 12.48 has its lag 0 at 1.48 samples, where this signal keeps
-    less than half its power, so the coherence threshold is that of the half-sample case."""
+def live_pattern_case(sim, workdir, rng, stepped, plant=12.48, coherence=HALF_SAMPLE_COHERENCE):
+    """Alignment with a stored pattern on an averaged capture, then a live shot checked with it."""
     log2_n, log2_l = 10, 3
     n, l_reps = 1 << log2_n, 1 << log2_l
-    plant, settle, first, lags = 12.48, 20, 4, 16
+    settle, first, lags = 20, 4, 16
     clocks = l_reps * (n // 2 + GAP_CLOCKS) + 200
     signal = band_limited(n, rng)
     entries, ref = ref_preload(signal)
@@ -1305,7 +1302,7 @@ def live_pattern_case(sim, workdir, rng, stepped):
     live_at = 10
     run_sim(sim, workdir, "live_pattern", {
         "log2_n": log2_n, "log2_l": log2_l, "mode": 1, "clocks": clocks, "cap_at": 5, "settle": settle,
-        "watchdog": 100000, "limit": LIVE_LIMIT, "blank": 0, "coherence": HALF_SAMPLE_COHERENCE,
+        "watchdog": 100000, "limit": LIVE_LIMIT, "blank": 0, "coherence": coherence,
         "preload": len(entries), "align_at": 3,
         "window_start": first, "window_lags": lags, "again": live_clocks, "again_at": live_at,
         "again_mode": 2, "dump": n // 8})
@@ -1317,7 +1314,7 @@ def live_pattern_case(sim, workdir, rng, stepped):
         lag, pattern = searched - delay_found, searched_pattern
     else:
         lag, pattern = frac_found >> 15, (1.0, 1.0, 1.0)
-    expected, counts, shots = model_live(live, live_at, n, delay_found, LIVE_LIMIT, lag, HALF_SAMPLE_COHERENCE,
+    expected, counts, shots = model_live(live, live_at, n, delay_found, LIVE_LIMIT, lag, coherence,
                                          pattern)
     events["done"] = events["done"][1:]
     check_live(workdir, events, events["again"], expected, counts, shots, n, workdir.name)
@@ -1843,6 +1840,32 @@ def test_identify_again(sim, workdir, rng):
     return "identified again with the alignment unknown, every repetition kept: " + ", ".join(lines)
 
 
+def test_slip_largest_lag(sim, workdir, rng):
+    """One-sample late slips from a fraction above one half, checked with the stored pattern.
+
+    The slipped signal lies 1.5 to 1.6 samples from lag 0, where this signal keeps less than
+    half its power, so only the largest lag shows the coherence at CAP_SLIP_COHERENCE 0.5."""
+    lines = []
+    for frac in (0.545, 0.6):
+        for stepped in (False, True):
+            name = f"f{int(frac * 1000)}_{'step' if stepped else 'steady'}"
+            wanted = "fail" if stepped else "done"
+            sub = workdir / f"live_{name}"
+            sub.mkdir(parents=True, exist_ok=True)
+            outcome, counts, flat = live_pattern_case(sim, sub, rng, stepped, plant=12 + frac, coherence=0x4000)
+            check(outcome == wanted and not flat,
+                  f"live {name}: model expects {outcome} {counts} with a {'flat' if flat else 'stored'} pattern")
+            lines.append(f"live {name}: {counts[SLIP]} slips")
+            sub = workdir / f"averaged_{name}"
+            sub.mkdir(parents=True, exist_ok=True)
+            aligned, outcome, counts, pattern = half_sample_case(sim, sub, rng, frac, stepped, coherence=0x4000)
+            check(outcome == wanted and pattern != (1.0, 1.0, 1.0)
+                  and (counts[SLIP] == 4 if stepped else counts == [0, 0, 0, 0]),
+                  f"averaged {name}: model expects {outcome} {counts}")
+            lines.append(f"averaged {name} aligned {aligned:.4f}: {counts[SLIP]} slips")
+    return "slip on the largest lag, CAP_SLIP_COHERENCE 0.5, stored pattern: " + ", ".join(lines)
+
+
 TESTS = {
     "slots": test_slots,
     "averaged": test_averaged,
@@ -1866,6 +1889,7 @@ TESTS = {
     "fail_restart": test_fail_restart,
     "reference_chain": test_reference_chain,
     "identify_again": test_identify_again,
+    "slip_largest_lag": test_slip_largest_lag,
 }
 
 ALIGN_TESTS = {
