@@ -896,7 +896,7 @@ slip, sum           N = 1,024, L = 8, D unknown, ORx delay steps by one        2
                     sample before repetition 2, limit 3
 slip, REF           the same with D = 9 known and REF preloaded                2 kept, 4 slips, ERR_CAP_REJECTS
 slip, steady        N = 2,048, L = 8, D = 14 known, delay 14.3                 all kept, 2,048 sums exact
-noise gain          N = 1,024, L = 64, noise only, every check enabled,        all kept, gain 17.82 dB
+noise gain          N = 1,024, L = 64, noise only, every check enabled,        all kept, gain 18.07 dB
                     gain within 0.5 dB of 18.06 dB
 slip threshold      the stepped capture of slip, REF, with                     31,492: all kept,
                     CAP_SLIP_COHERENCE once just over and once just under the  30,610: 4 slips, ERR_CAP_REJECTS
