@@ -140,17 +140,19 @@ Weaknesses
        package, not on a proof of the present RTL.
    * - Units timed before their latest changes
      - The observation unit, the solver, the bin fitter and the actuator were
-       changed after their last synthesis (live slip checks and the capture
-       stop on a fail, the solver schedule split, the slope table moved out
-       of the bin fitter, the withdraw in the select controller). Their rows
-       in the sign-off document are marked so. The bank manager, the
+       changed after their last synthesis (live slip checks, the capture
+       stop on a fail, the start-clock tap select and the largest-lag
+       coherence of the slip check, the solver schedule split, the slope
+       table moved out of the bin fitter, the withdraw in the select
+       controller). Their rows in the sign-off document are marked so. The bank manager, the
        sequencer and the register block were timed again on the present RTL.
    * - Pipeline stage rule
      - Left in the actuator: stage 10 (chained 5-bit index adds around a 32:1
        multiplexer), stage 24 (multiply followed by a shifter) and stage 25
        (multiply followed by a 2:1 multiplexer). Left in the observation
        unit: 18x14 products of ``ozk_obs_gain`` and of the Farrow tap
-       generator, a 34-bit compare in the slip decision and a 6:1 select in
+       generator, a 34-bit compare in the slip decision, the 33-bit compares
+       with a 3:1 select of the largest slip lag power and a 6:1 select in
        front of the 16x16 square of the refinement. Every add of the
        observation unit now has operands of at most 32 bits. The shared
        ``ozk_cordic_mag`` holds a 20x17 multiply. ``ozk_fp_mul``
