@@ -103,6 +103,10 @@ class Stimulus:
         self.tap_valid = np.zeros(clocks, int)
         self.tap_slot = np.zeros(clocks, int)
         self.tap = np.zeros((clocks, 2, 2), int)
+        # tap of the chain that is not captured
+        self.other_valid = np.zeros(clocks, int)
+        self.other_slot = np.zeros(clocks, int)
+        self.other_tap = np.zeros((clocks, 2, 2), int)
 
     def write(self, path):
         lines = []
@@ -112,16 +116,23 @@ class Stimulus:
             for lane in (1, 0):
                 orx = (orx << 14) | (int(self.orx[t, lane, 0]) & mask14)
                 orx = (orx << 14) | (int(self.orx[t, lane, 1]) & mask14)
-            tap = 0
+            tap = other = 0
             for lane in (1, 0):
                 tap = (tap << 16) | (int(self.tap[t, lane, 0]) & mask16)
                 tap = (tap << 16) | (int(self.tap[t, lane, 1]) & mask16)
-            word = (int(self.play_valid[t]) << 139) | (int(self.play_new[t]) << 138) \
+                other = (other << 16) | (int(self.other_tap[t, lane, 0]) & mask16)
+                other = (other << 16) | (int(self.other_tap[t, lane, 1]) & mask16)
+            word = (int(self.other_valid[t]) << 205) | (int(self.other_slot[t]) << 204) | (other << 140) \
+                | (int(self.play_valid[t]) << 139) | (int(self.play_new[t]) << 138) \
                 | ((int(self.play_index[t]) & 0x1FFF) << 125) | (int(self.orx_valid[t]) << 124) \
                 | ((int(self.orx_over[t]) & 3) << 122) | (orx << 66) | (int(self.tap_valid[t]) << 65) \
                 | (int(self.tap_slot[t]) << 64) | tap
-            lines.append(f"{word:036x}")
+            lines.append(f"{word:052x}")
         pathlib.Path(path).write_text("\n".join(lines) + "\n")
+
+
+STIMULUS_FIELDS = ("play_valid", "play_new", "play_index", "orx_valid", "orx_over", "orx", "tap_valid",
+                   "tap_slot", "tap", "other_valid", "other_slot", "other_tap")
 
 
 def pack_word(samples_i, samples_q, width):
@@ -377,7 +388,7 @@ def slip_rule(ref=None, delay=0, coherence=0x4000, pattern=(1.0, 1.0, 1.0)):
         if ref is None and accepted == 0:
             return False
         power, y_energy, w_energy = slip_measure(stim, t0, start_index, sums, ref, delay)
-        if not power[1] > coherence / 32768 * y_energy * w_energy:
+        if not max(power) > coherence / 32768 * y_energy * w_energy:
             return False
         early, center, late = power
         return bool(late ** 2 * pattern[0] > center ** 2 * pattern[2]
@@ -980,20 +991,20 @@ def threshold_case(sim, workdir, stim, entries, ref, clocks, coherence, delay):
 
 
 def test_slip_threshold(sim, workdir, rng):
-    """Lag-0 coherence just under and just over CAP_SLIP_COHERENCE after a one-sample step.
+    """Coherence just under and just over CAP_SLIP_COHERENCE after a one-sample step.
 
-    The threshold is placed in the same power of two as the lag-0 power of the stepped
+    The threshold is placed in the same power of two as the largest lag power of the stepped
     repetitions, so the decision rests on the mantissa comparison and not on the exponents."""
     n, delay = 1024, 9
     stim, entries, ref, clocks = stepped_stimulus(rng, n, delay, 0.25, 0.6 * np.exp(0.9j))
     reps, sums, _, _ = model_averaged(stim, 10, n, 8, 20, 255, 0, None)
     stepped = [slip_measure(stim, r["first"], r["start_index"], sums, ref, delay) for r in reps[2:8]]
-    ratios = [power[1] / (y_energy * w_energy) * COHERENCE_FULL for power, y_energy, w_energy in stepped]
+    ratios = [max(power) / (y_energy * w_energy) * COHERENCE_FULL for power, y_energy, w_energy in stepped]
 
     def same_binade(coherence):
         for power, y_energy, w_energy in stepped:
             limit = coherence / COHERENCE_FULL * y_energy * w_energy
-            low, high = np.log2(power[1]), np.log2(limit)
+            low, high = np.log2(max(power)), np.log2(limit)
             if np.floor(low) == np.floor(high) and low % 1 > 0.01 and high % 1 < 0.9:
                 return True
         return False
@@ -1015,7 +1026,7 @@ def test_slip_threshold(sim, workdir, rng):
 HALF_SAMPLE_COHERENCE = 0x1000
 
 
-def half_sample_case(sim, workdir, rng, frac, stepped):
+def half_sample_case(sim, workdir, rng, frac, stepped, coherence=HALF_SAMPLE_COHERENCE):
     """Alignment on a first capture, then a second capture checked against the stored pattern."""
     log2_n, log2_l = 10, 3
     n, l_reps = 1 << log2_n, 1 << log2_l
@@ -1045,15 +1056,14 @@ def half_sample_case(sim, workdir, rng, frac, stepped):
     again, _, _, again_clocks = stepped_stimulus(rng, n, delay, frac, gain, signal=signal, step=stepped)
 
     both = Stimulus(clocks + again_clocks)
-    for name in ("play_valid", "play_new", "play_index", "orx_valid", "orx_over", "orx", "tap_valid",
-                 "tap_slot", "tap"):
+    for name in STIMULUS_FIELDS:
         getattr(both, name)[:clocks] = getattr(stim, name)
         getattr(both, name)[clocks:] = getattr(again, name)
     both.write(workdir / "stim.hex")
     write_preload(workdir / "preload.hex", entries)
     run_sim(sim, workdir, "half_sample", {
         "log2_n": log2_n, "log2_l": log2_l, "mode": 1, "clocks": clocks, "cap_at": 5, "settle": settle,
-        "watchdog": 100000, "limit": limit, "blank": 0, "coherence": HALF_SAMPLE_COHERENCE,
+        "watchdog": 100000, "limit": limit, "blank": 0, "coherence": coherence,
         "preload": len(entries), "align_at": 3, "window_start": first, "window_lags": lags,
         "again": again_clocks, "again_at": 10, "dump": 0})
     events = read_events(workdir)
@@ -1069,7 +1079,7 @@ def half_sample_case(sim, workdir, rng, frac, stepped):
         centre, pattern = searched, searched_pattern
     else:
         centre, pattern = delay_found + (frac_found >> 15), (1.0, 1.0, 1.0)
-    rule = slip_rule(ref, centre, HALF_SAMPLE_COHERENCE, pattern)
+    rule = slip_rule(ref, centre, coherence, pattern)
     reps, _, counts, expected = model_averaged(again, 10, n, l_reps, settle, limit, 0, None, rule)
     check(expected is not None, "model of the second capture has no outcome")
     base = events["again"]
@@ -1187,7 +1197,7 @@ def live_slip_decision(ref, obs, lag, coherence, pattern):
         y_energy += np.sum(np.abs(y[1:7]) ** 2)
         w_energy += np.sum(np.abs(w[1:7]) ** 2)
     early, center, late = np.abs(corr) ** 2
-    coherent = center / (y_energy * w_energy) * 32768 / coherence
+    coherent = max(early, center, late) / (y_energy * w_energy) * 32768 / coherence
     if not coherent > 1:
         return False, coherent
     return bool(late ** 2 * pattern[0] > center ** 2 * pattern[2]
@@ -1259,14 +1269,11 @@ def live_slip_case(sim, workdir, rng, delay, frac, plant_delay, signal=True):
     return expected[0], counts, min(shot["coherent"] for shot in shots)
 
 
-def live_pattern_case(sim, workdir, rng, stepped):
-    """Alignment with a stored pattern on an averaged capture, then a live shot checked with it.
-
-    A shot one sample late from 12.48 has its lag 0 at 1.48 samples, where this signal keeps
-    less than half its power, so the coherence threshold is that of the half-sample case."""
+def live_pattern_case(sim, workdir, rng, stepped, plant=12.48, coherence=HALF_SAMPLE_COHERENCE):
+    """Alignment with a stored pattern on an averaged capture, then a live shot checked with it."""
     log2_n, log2_l = 10, 3
     n, l_reps = 1 << log2_n, 1 << log2_l
-    plant, settle, first, lags = 12.48, 20, 4, 16
+    settle, first, lags = 20, 4, 16
     clocks = l_reps * (n // 2 + GAP_CLOCKS) + 200
     signal = band_limited(n, rng)
     entries, ref = ref_preload(signal)
@@ -1287,8 +1294,7 @@ def live_pattern_case(sim, workdir, rng, stepped):
     live_clocks = (LIVE_LIMIT + 1) * (n // 2 + GAP_CLOCKS + 12) + 200
     live = live_stimulus(rng, live_clocks, plant + int(stepped))
     both = Stimulus(clocks + live_clocks)
-    for name in ("play_valid", "play_new", "play_index", "orx_valid", "orx_over", "orx", "tap_valid",
-                 "tap_slot", "tap"):
+    for name in STIMULUS_FIELDS:
         getattr(both, name)[:clocks] = getattr(stim, name)
         getattr(both, name)[clocks:] = getattr(live, name)
     both.write(workdir / "stim.hex")
@@ -1296,7 +1302,7 @@ def live_pattern_case(sim, workdir, rng, stepped):
     live_at = 10
     run_sim(sim, workdir, "live_pattern", {
         "log2_n": log2_n, "log2_l": log2_l, "mode": 1, "clocks": clocks, "cap_at": 5, "settle": settle,
-        "watchdog": 100000, "limit": LIVE_LIMIT, "blank": 0, "coherence": HALF_SAMPLE_COHERENCE,
+        "watchdog": 100000, "limit": LIVE_LIMIT, "blank": 0, "coherence": coherence,
         "preload": len(entries), "align_at": 3,
         "window_start": first, "window_lags": lags, "again": live_clocks, "again_at": live_at,
         "again_mode": 2, "dump": n // 8})
@@ -1308,7 +1314,7 @@ def live_pattern_case(sim, workdir, rng, stepped):
         lag, pattern = searched - delay_found, searched_pattern
     else:
         lag, pattern = frac_found >> 15, (1.0, 1.0, 1.0)
-    expected, counts, shots = model_live(live, live_at, n, delay_found, LIVE_LIMIT, lag, HALF_SAMPLE_COHERENCE,
+    expected, counts, shots = model_live(live, live_at, n, delay_found, LIVE_LIMIT, lag, coherence,
                                          pattern)
     events["done"] = events["done"][1:]
     check_live(workdir, events, events["again"], expected, counts, shots, n, workdir.name)
@@ -1701,6 +1707,165 @@ def farrow_figure():
     return worst
 
 
+def chain_traffic(stim, rng, lines):
+    """Own signals on the captured chain and on the other one, valid on every clock of lines."""
+    for tap in (stim.tap, stim.other_tap):
+        xi, xq = quantize(band_limited(2 * len(lines), rng), REF_FULL, 16)
+        for lane in (0, 1):
+            tap[lines, lane, 0] = xi[lane::2]
+            tap[lines, lane, 1] = xq[lane::2]
+    stim.tap_valid[lines] = 1
+    stim.other_valid[lines] = 1
+
+
+def reference_chain_case(sim, workdir, rng, name):
+    """REF captured on a chain other than the previous capture's, the other chain carrying traffic."""
+    log2_n = 10
+    n = 1 << log2_n
+    clocks = n // 2 + 200
+    cap_at = 20
+    delay = 20
+    again = name == "change"
+    stim = Stimulus(clocks * (2 if again else 1))
+    chain_traffic(stim, rng, np.arange(stim.clocks))
+    strobe = name == "strobe"
+    if name == "gap":
+        stim.tap_valid[cap_at:cap_at + 3] = 0
+    if strobe:
+        stim.other_slot[cap_at:cap_at + 2] = 1
+        stim.tap_slot[cap_at + 9] = 1
+    live = name == "live"
+    if live:
+        stim.orx_valid[:] = 1
+        stim.orx[:] = rng.integers(-4000, 4000, (stim.clocks, 2, 2))
+    start = clocks + cap_at if again else cap_at
+    t0 = model_live_start(stim, start, strobe)
+    check(stim.other_valid[start] and np.any(stim.other_tap[start] != stim.tap[start]),
+          f"{name}: the other chain does not present its own pair on the start clock")
+    stim.write(workdir / "stim.hex")
+    args = {"log2_n": log2_n, "mode": 2 if live else 0, "clocks": clocks, "cap_at": cap_at,
+            "strobe": int(strobe), "chain": 1, "settle": 0, "watchdog": 100000, "limit": 0, "blank": 0,
+            "dump": n // 8}
+    if live:
+        args["delay"] = delay
+    if again:
+        args.update({"again": clocks, "again_at": cap_at, "again_chain": 0})
+    run_sim(sim, workdir, "reference_chain", args)
+    events = read_events(workdir)
+    check(len(events["done"]) == (2 if again else 1) and not events["fail"],
+          f"{name}: done {events['done']} fail {events['fail']}")
+    ref, obs = live_samples(stim, t0, n, delay if live else 0)
+    memories = read_dump(workdir, n // 8)
+    got_i, got_q = memory_samples(memories, 0, n)
+    bad = np.nonzero((got_i != ref[:, 0]) | (got_q != ref[:, 1]))[0]
+    check(len(bad) == 0, f"{name}: {len(bad)} REF samples differ from the named chain, first at {bad[:4]},"
+          f" got {got_i[bad[:1]]},{got_q[bad[:1]]} expected {ref[bad[:1]]}")
+    if live:
+        compare_obs(memories, events["end"][1], obs, n, name)
+    check_grants(workdir)
+    return t0 - start
+
+
+def test_reference_chain(sim, workdir, rng):
+    """REF of the named chain after reset, after a gap, at a strobe, after another chain and live."""
+    lines = []
+    for name in ("reset", "gap", "strobe", "change", "live"):
+        sub = workdir / name
+        sub.mkdir(parents=True, exist_ok=True)
+        wait = reference_chain_case(sim, sub, rng, name)
+        lines.append(f"{name} started {wait} clocks after the start")
+    return "reference on the named chain, 1,024 REF samples exact: " + ", ".join(lines)
+
+
+def identify_again_case(sim, workdir, rng, frac):
+    """Alignment on a first capture, then a capture of the same plant with the alignment unknown."""
+    log2_n, log2_l = 10, 3
+    n, l_reps = 1 << log2_n, 1 << log2_l
+    delay, settle, limit, first, lags = 40, 20, 3, 24, 32
+    gain = 0.6 * np.exp(0.9j)
+    clocks = l_reps * (n // 2 + GAP_CLOCKS) + 200
+    signal = band_limited(n, rng)
+    entries, ref = ref_preload(signal)
+    noise = np.random.default_rng(rng.integers(1 << 30))
+    stim = Stimulus(clocks)
+    playback_stimulus(stim, n, start=3, index0=8)
+    orx_from_playback(stim, ref / REF_FULL, gain, delay + frac, noise, noise_lsb=2.0)
+    _, sums, _, result = model_averaged(stim, 5, n, l_reps, settle, limit, 0, None, slip_rule(None))
+    check(result is not None and result[0] == "done", f"model of the first capture: {result}")
+    first_estimate = search_model(sums, ref, first, lags)
+    check(first_estimate is not None, "model search out of window")
+    y = (sums[:SEARCH_SAMPLES, 0] >> 4) + 1j * (sums[:SEARCH_SAMPLES, 1] >> 4)
+    m = np.arange(SEARCH_SAMPLES)
+    searched = int(np.floor(first_estimate))
+    pattern = [abs(np.sum(y * np.conj(ref[(m - d) % n]))) ** 2 for d in (searched - 1, searched, searched + 1)]
+
+    again, _, _, again_clocks = stepped_stimulus(rng, n, delay, frac, gain, signal=signal, step=False)
+    both = Stimulus(clocks + again_clocks)
+    for name in STIMULUS_FIELDS:
+        getattr(both, name)[:clocks] = getattr(stim, name)
+        getattr(both, name)[clocks:] = getattr(again, name)
+    both.write(workdir / "stim.hex")
+    write_preload(workdir / "preload.hex", entries)
+    run_sim(sim, workdir, "identify_again", {
+        "log2_n": log2_n, "log2_l": log2_l, "mode": 1, "clocks": clocks, "cap_at": 5, "settle": settle,
+        "watchdog": 100000, "limit": limit, "blank": 0, "preload": len(entries), "align_at": 3,
+        "window_start": first, "window_lags": lags, "again": again_clocks, "again_at": 10, "again_known": 0,
+        "dump": 0})
+    events = read_events(workdir)
+    check(len(events["align"]) == 1 and events["align"][0][1] == 1, f"alignment {events['align']}")
+    aligned = events["align"][0][6] + events["align"][0][7] / 65536
+    check(abs(aligned - delay - frac) <= 0.005, f"alignment {aligned:.4f} for {delay + frac}")
+
+    # the alignment is unknown again, so the window is the committed sum with the flat pattern
+    reps, _, counts, expected = model_averaged(again, 10, n, l_reps, settle, limit, 0, None, slip_rule(None))
+    check(expected is not None and expected[0] == "done" and counts == [0, 0, 0, 0],
+          f"model of the second capture: {expected} {counts}")
+    base = events["again"]
+    check(len(events["done"]) == 2 and not events["fail"] and events["done"][1][0] - base == expected[1],
+          f"second capture at {delay + frac}: done {events['done']} fail {events['fail']}, model done at"
+          f" {expected[1]}, reject counts {events['decide'][-1][1:5]}")
+    check(events["decide"][-1][1:5] == counts, f"reject counts {events['decide'][-1][1:5]}")
+    check_grants(workdir)
+    return aligned, [p / pattern[1] for p in pattern]
+
+
+def test_identify_again(sim, workdir, rng):
+    """A chain aligned once is captured again with the alignment unknown, as a new IDENTIFY does."""
+    lines = []
+    for frac in (0.5, 0.3, 0.7, 0.9):
+        sub = workdir / f"f{int(frac * 10)}"
+        sub.mkdir(parents=True, exist_ok=True)
+        aligned, pattern = identify_again_case(sim, sub, rng, frac)
+        lines.append(f"{aligned:.4f} (stored pattern {pattern[0]:.2f}, 1, {pattern[2]:.2f})")
+    return "identified again with the alignment unknown, every repetition kept: " + ", ".join(lines)
+
+
+def test_slip_largest_lag(sim, workdir, rng):
+    """One-sample late slips from a fraction above one half, checked with the stored pattern.
+
+    The slipped signal lies 1.5 to 1.6 samples from lag 0, where this signal keeps less than
+    half its power, so only the largest lag shows the coherence at CAP_SLIP_COHERENCE 0.5."""
+    lines = []
+    for frac in (0.545, 0.6):
+        for stepped in (False, True):
+            name = f"f{int(frac * 1000)}_{'step' if stepped else 'steady'}"
+            wanted = "fail" if stepped else "done"
+            sub = workdir / f"live_{name}"
+            sub.mkdir(parents=True, exist_ok=True)
+            outcome, counts, flat = live_pattern_case(sim, sub, rng, stepped, plant=12 + frac, coherence=0x4000)
+            check(outcome == wanted and not flat,
+                  f"live {name}: model expects {outcome} {counts} with a {'flat' if flat else 'stored'} pattern")
+            lines.append(f"live {name}: {counts[SLIP]} slips")
+            sub = workdir / f"averaged_{name}"
+            sub.mkdir(parents=True, exist_ok=True)
+            aligned, outcome, counts, pattern = half_sample_case(sim, sub, rng, frac, stepped, coherence=0x4000)
+            check(outcome == wanted and pattern != (1.0, 1.0, 1.0)
+                  and (counts[SLIP] == 4 if stepped else counts == [0, 0, 0, 0]),
+                  f"averaged {name}: model expects {outcome} {counts}")
+            lines.append(f"averaged {name} aligned {aligned:.4f}: {counts[SLIP]} slips")
+    return "slip on the largest lag, CAP_SLIP_COHERENCE 0.5, stored pattern: " + ", ".join(lines)
+
+
 TESTS = {
     "slots": test_slots,
     "averaged": test_averaged,
@@ -1722,6 +1887,9 @@ TESTS = {
     "half_sample": test_half_sample,
     "live_slip": test_live_slip,
     "fail_restart": test_fail_restart,
+    "reference_chain": test_reference_chain,
+    "identify_again": test_identify_again,
+    "slip_largest_lag": test_slip_largest_lag,
 }
 
 ALIGN_TESTS = {
