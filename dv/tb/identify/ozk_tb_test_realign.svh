@@ -48,8 +48,7 @@
     open_files();
     configure_plant(1'b0, 60.0, REALIGN_ORX_DELAY, 0.5, 0.9, 30.0);
     make_pa_linear();
-    load_signal(2048, 1'b0);
-    samples = 1024;
+    load_signal(1024, 1'b0);
     tracing = 1'b0;
     repeat (200) @(posedge clk);
     reg_write(REG_IRQ_ENABLE, 32'h3);

@@ -52,7 +52,7 @@ def main():
     args = parser.parse_args()
 
     lines = []
-    for samples, seed in ((2048, 21), (8192, 22)):
+    for samples, seed in ((1024, 20), (2048, 21), (8192, 22)):
         x = periodic_carrier(samples, seed)
         i, q = waveform.quantize(x)
         name = f"identify_nr_{samples}"
