@@ -200,12 +200,16 @@
     tone_identify("identify");
     tracing = 1'b0;
 `else
-    // baseline with repetition 1 slipped, scored against the logged ORx
+    // Baseline with repetition 1 slipped, scored against the logged ORx.
+    // Without noise every clean repetition would repeat the last, and the
+    // scoring could align the sum a few clocks off, so the ORx has some here.
     tone_bring_up(2);
+    u_plant.orx.snr_db = 60.0;
     plan_repetition = '{1};
     plan_pair = '{0};
     plan_kind = '{EVENT_SLIP};
     run_baseline_capture(result);
+    u_plant.orx.snr_db = 300.0;
     tone_estimate("identify", 1'b1);
 `endif
     figures = $sformatf("estimate %0d + %.4f", estimate_delay, estimate_frac);
