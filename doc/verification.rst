@@ -1015,21 +1015,23 @@ identify_slip_half50    K = 1, at a loop fraction of 0.48 or 0.50, with the ORx 
                         for repetition 1 of the baseline. OBS must be the sum of repetitions 0,
                         2, 3 and 4 and CAP_REJECTS must count one slip, so no good repetition is
                         rejected and the slipped one is not accepted.
-identify_slip_tone,     Chain 1 carries five tones (``corner_cases.py``) into the static PA, with no
-small_slip_tone         ORx noise, N = 1,024, lags 52 to 99 and CAP_REJECT_LIMIT = 3. At a loop
-                        delay of 72.494, and again at 72.52, IDENTIFY estimates the alignment,
-                        whose fraction must lie within 0.1 of one half. The first IDENTIFY of the
-                        Macro build (L = 4, K = 1) has the ORx one sample late for repetition 1 of
-                        the baseline, which is scored as in identify_slip. The others (L = 1) are
-                        aborted in their update pass. A clean MONITOR then locates its live shot
-                        from REF, and the next MONITOR runs with the ORx one sample late until
-                        the last ORx pair of that shot has arrived. That shot must be the only
-                        slip counted, the MONITOR must end with ERR_NONE and its REF must come
-                        from the retake. The same follows with the ORx one sample early. No
-                        clean MONITOR may reject a shot.
-identify_realign,       Linear static PA, loop delay 80 + f with f = 0.5, 0.3, 0.7 and 0.9 in turn,
-small_realign           ORx at 60 dB SNR, N = 1,024, L = 8, K = 1, lags 60 to 123, two complete
-                        IDENTIFY jobs at each fraction. Each must end with ERR_NONE or
+identify_slip_tone,     Chain 1 carries five tones (``corner_cases.py``) into the static PA,
+small_slip_tone         with no ORx noise, N = 1,024, lags 52 to 99 and CAP_REJECT_LIMIT = 3. At
+                        a loop delay of 72.494, and again at 72.52, IDENTIFY estimates the
+                        alignment, whose fraction must lie within 0.1 of one half. The first
+                        IDENTIFY of the Macro build (L = 4, K = 1) has the ORx one sample late
+                        for repetition 1 of the baseline, at 60 dB ORx SNR so that the sum fits
+                        the logged stream at one alignment only, and is scored as in
+                        identify_slip. The others (L = 1) are aborted in their update pass. A
+                        clean MONITOR then locates its live shot from REF, and the next MONITOR
+                        runs with the ORx one sample late until the last ORx pair of that shot
+                        has arrived. That shot must be the only slip counted, the MONITOR must
+                        end with ERR_NONE and its REF must come from the retake. The same
+                        follows with the ORx one sample early. No clean MONITOR may reject a
+                        shot.
+identify_realign,       The NR carrier of 1,024 samples, linear static PA, loop delay 80 + f with
+small_realign           f = 0.5, 0.3, 0.7 and 0.9 in turn, ORx at 60 dB SNR, N = 1,024, L = 8,
+                        K = 1, lags 60 to 123, two complete IDENTIFY jobs at each fraction. Each must end with ERR_NONE or
                         ERR_NOT_BETTER, no capture may reject a repetition, and ``CH_ALIGN_*``
                         must read ``KNOWN`` and a delay within 0.005 samples of the loop delay.
 identify_ref_chain,     Random traffic of its own on every chain, N = 1,024. REF_CAPTURE on chains
@@ -1243,6 +1245,15 @@ iterations (``identify_slip``)              rejects in      logged in PHASE_VERI
                                             its phase       PHASE_CAPTURE
 slip at loop fraction 0.48 and 0.50         exact           repetition 1 rejected and no other,
 (``identify_slip_half48``, ``_half50``)                     estimated delays 94.468 and 94.479
+one-sample slip of a whole live shot near   rejected,       late and early slip each counted once
+one half, and of a baseline repetition      retaken         and retaken at 72.4994 and 72.5254,
+(``identify_slip_tone``)                                    clean shots kept, repetition 1 left out
+                                                            of 1,024 exact sums; the live cases as
+                                                            well on the Small-cell build
+IDENTIFY twice at loop delay 80 + f,        no rejection,   8 of 8 without a rejection, worst error
+f = 0.5 to 0.9 (``identify_realign``)       0.005 samples   +0.0023 (Small-cell -0.0016)
+REF after a capture of another chain        exact           8 of 8 captures of 512 pairs (Small-cell
+(``identify_ref_chain``)                                    7 of 7)
 slip in the live captures of MONITOR,       capture         ERR_CAP_REJECTS in PHASE_CAPTURE,
 the first TRACK capture and a TRACK         rejects         PHASE_CAPTURE and PHASE_VERIFY, 4 slips
 segment (``live_slip``)                                     each, live set kept
