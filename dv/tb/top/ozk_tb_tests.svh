@@ -18,6 +18,10 @@
 `include "ozk_tb_test_plant.svh"
 `OZK_TB_TEST("plant", test_plant())
 
+`include "ozk_tb_test_realign.svh"
+
+`include "ozk_tb_test_ref_chain.svh"
+
 `include "ozk_tb_test_regs.svh"
 `OZK_TB_TEST("regs", test_regs())
 
@@ -43,8 +47,14 @@
 `include "ozk_tb_test_small_phases.svh"
 `OZK_TB_TEST("small_phases", test_small_phases())
 
+`OZK_TB_TEST("small_realign", test_realign())
+`OZK_TB_TEST("small_ref_chain", test_ref_chain())
+
 `include "ozk_tb_test_small_rollback.svh"
 `OZK_TB_TEST("small_rollback", test_small_rollback())
+
+`include "ozk_tb_test_slip_tone.svh"
+`OZK_TB_TEST("small_slip_tone", test_slip_tone())
 
 `include "ozk_tb_test_small_slope.svh"
 `OZK_TB_TEST("small_slope", test_small_slope())
@@ -109,6 +119,9 @@
 `include "ozk_tb_test_lut_load_track.svh"
 `OZK_TB_TEST("lut_load_track", test_lut_load_track())
 
+`OZK_TB_TEST("realign", test_realign())
+`OZK_TB_TEST("ref_chain", test_ref_chain())
+
 `include "ozk_tb_test_reidentify_baseline.svh"
 `OZK_TB_TEST("reidentify_baseline", test_reidentify_baseline())
 
@@ -157,6 +170,9 @@
 `include "ozk_tb_test_slip_half.svh"
 `OZK_TB_TEST("slip_half48", test_slip_half(0.48))
 `OZK_TB_TEST("slip_half50", test_slip_half(0.50))
+
+`include "ozk_tb_test_slip_tone.svh"
+`OZK_TB_TEST("slip_tone", test_slip_tone())
 
 `include "ozk_tb_test_swap_strobe.svh"
 `OZK_TB_TEST("swap_strobe", test_swap_strobe())
