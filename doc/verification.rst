@@ -478,6 +478,16 @@ top_meet           Requests that meet an event on one clock, swept clock by cloc
                    chain they must be accepted without changing either register
                    or emptying a loaded bank, which a one-byte write of the same
                    value then empties.
+top_job_result     An APB load of a unity set on chain 0 with ``CAP_REJECT_LIMIT``
+                   at 0, N = 1,024 and L = 16. VERIFY runs with every ORx pair
+                   flagged overrange, and again on a new load with ``MARGIN``
+                   at 0xFFFF. ``JOB_STATUS`` is read back to back from the
+                   transfer behind the ``JOB_CMD`` write until 64 reads after
+                   ``BUSY`` falls. Every read with ``BUSY`` set must show
+                   ``RESULT`` at 0, PHASE_RESTORE must be seen, and every read
+                   after it must show ``ERR_CAP_REJECTS`` (one overrange
+                   rejection, logged in PHASE_BASELINE) or ``ERR_NOT_BETTER``
+                   (logged in PHASE_DECIDE, bypass live).
 top_plant          Traffic in bypass into the plant, with a thermal step and a
                    drift, ORx steering through ``CAP_CTRL``, a one-sample
                    slip, blanking and a valid gap. The plant log is replayed
@@ -491,10 +501,11 @@ does not hide the other results. ``top_reset_random`` runs ``top_reset``
 from random register contents (``+verilator+rand+reset+2``). ``+APB_TRACE``
 prints every APB transfer. The Small-cell build runs ``top_bypass``,
 ``top_peak_limit``, ``top_regs``, ``top_reset``, ``top_reset_random``,
-``top_errors``, ``top_irq`` and ``top_meet`` as ``top_small_bypass``,
-``top_small_peak_limit``, ``top_small_regs``, ``top_small_reset``,
-``top_small_reset_random``, ``top_small_errors``, ``top_small_irq`` and
-``top_small_meet``, which are part of ``make test``. The identification
+``top_errors``, ``top_irq``, ``top_job_result`` and ``top_meet`` as
+``top_small_bypass``, ``top_small_peak_limit``, ``top_small_regs``,
+``top_small_reset``, ``top_small_reset_random``, ``top_small_errors``,
+``top_small_irq``, ``top_small_job_result`` and ``top_small_meet``, which are
+part of ``make test``. The identification
 tests are compiled out of it.
 
 The register tests take their field table from the register description.
@@ -885,6 +896,16 @@ identify_diverge        Memoryless PA of gain 1.6, 60 dB SNR, N = 2,048, L = 4, 
                         without ERR_DIVERGED and with a candidate NMSE below -35 dB. 5/Jmax
                         must end with ERR_DIVERGED logged and the live set and its theta
                         unchanged.
+identify_diverge_floor  The PA with memory at 40 dB ORx SNR, N = 1,024 of the N = 2,048 signal,
+                        L = 16, K = 8, the linear law, ``ALIGN_FIXED`` and ``CH_ALIGN_STEP`` =
+                        0x2000 (gamma = 1.0, below 2/Jmax). ``ILC_RHO``, the other ``ILC_*``
+                        settings, the ``CAP_*`` and ``SOLVER_*`` settings, ``MARGIN``,
+                        ``PEAK_TOLERANCE`` and ``CH_PEAK_LIMIT`` are read and must hold the
+                        reset values of the register description, and are not written. Three IDENTIFY jobs in a row must each end with
+                        ERR_NONE or ERR_NOT_BETTER after PHASE_VERIFY, with no ERR_DIVERGED
+                        logged and no update pass rerun (a halving), counted as in
+                        ``identify_diverge``. ``small_diverge_floor`` runs the same test on the
+                        Small-cell build.
 identify_abort          A reference IDENTIFY (N = 2,048, L = 1, K = 4, MARGIN of 0 dB) records
                         the phases it passes through. ABORT is then written in each of them in turn. Each
                         job must end with ERR_ABORTED and JOB_ERROR, with bank 0 live and

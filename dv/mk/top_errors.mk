@@ -26,3 +26,13 @@ test-top_meet: $(TOP_TB_MACRO)
 test-top_small_meet: $(TOP_TB_SMALL)
 	$(call top_tb_run,top_small_meet,$(TOP_TB_SMALL),+TEST=meet +NAME=top_small_meet $(TOP_TB_RUN_FLAGS) \
 	  +MAX_CYCLES=200000)
+
+TESTS += top_job_result top_small_job_result
+
+.PHONY: test-top_job_result test-top_small_job_result
+test-top_job_result: $(TOP_TB_MACRO)
+	$(call top_tb_run,top_job_result,$(TOP_TB_MACRO),+TEST=job_result $(TOP_TB_RUN_FLAGS) +MAX_CYCLES=400000)
+
+test-top_small_job_result: $(TOP_TB_SMALL)
+	$(call top_tb_run,top_small_job_result,$(TOP_TB_SMALL),+TEST=job_result +NAME=top_small_job_result \
+	  $(TOP_TB_RUN_FLAGS) +MAX_CYCLES=400000)

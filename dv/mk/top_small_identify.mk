@@ -27,7 +27,8 @@ $(eval $(call small_identify_rule,small_load,1100000))
 $(eval $(call small_identify_rule,small_phases,900000))
 $(eval $(call small_identify_rule,small_rollback,1500000))
 
-# $(1) test, $(2) cycle limit; passes on the testbench's own PASS line
+# $(1) test, $(2) cycle limit, $(3) harness test name if not $(1); passes on
+# the testbench's own PASS line
 define small_plain_rule
 TESTS += $(1)
 
@@ -35,7 +36,7 @@ TESTS += $(1)
 test-$(1): $(TOP_TB_SMALL) $(IDENTIFY_INPUTS)
 	@rm -rf $(SMALL_IDENTIFY_DIR)/$(1) && mkdir -p $(SMALL_IDENTIFY_DIR)/$(1)
 	@$(call coverage_clear,small,$(1))
-	cd $(SMALL_IDENTIFY_DIR)/$(1) && set -o pipefail && $(abspath $(TOP_TB_SMALL)) +TEST=$(1) +NAME=$(1) \
+	cd $(SMALL_IDENTIFY_DIR)/$(1) && set -o pipefail && $(abspath $(TOP_TB_SMALL)) +TEST=$(or $(3),$(1)) +NAME=$(1) \
 	  +CASES=$(abspath $(IDENTIFY_CASES)) +MAX_CYCLES=$(2) $(IDENTIFY_RUN_FLAGS) \
 	  $(call coverage_file,small,$(1),run) 2>&1 | tee sim.log
 	@grep -q '^PASS $(1):' $(SMALL_IDENTIFY_DIR)/$(1)/sim.log
@@ -43,3 +44,4 @@ endef
 
 $(eval $(call small_plain_rule,small_abort_phases,6000000))
 $(eval $(call small_plain_rule,small_corners,2500000))
+$(eval $(call small_plain_rule,small_diverge_floor,1200000,diverge_floor))

@@ -383,6 +383,43 @@
     end
   endtask
 
+  // update pass length per iteration; a rerun doubles it
+  int update_clocks[16];
+
+  task automatic count_update_reruns(input int iterations, output int reruns, output int first_rerun);
+    int fd;
+    string line;
+    longint unsigned at;
+    int phase;
+    int iteration;
+    longint unsigned update_start;
+    int update_iteration;
+    int limit;
+    foreach (update_clocks[k]) update_clocks[k] = 0;
+    reruns = 0;
+    first_rerun = 0;
+    limit = 3 * samples / 4 + 100;
+    $fflush(phase_fd);
+    fd = $fopen("phases.txt", "r");
+    update_iteration = -1;
+    update_start = 0;
+    while (!$feof(fd)) begin
+      if ($fgets(line, fd) == 0) break;
+      if ($sscanf(line, "phase %d %d %d", at, phase, iteration) != 3) continue;
+      if (at < job_start_cycle) continue;
+      if (update_iteration >= 0) update_clocks[update_iteration] += int'(at - update_start);
+      update_iteration = phase == PHASE_UPDATE ? iteration : -1;
+      update_start = at;
+    end
+    $fclose(fd);
+    for (int k = 1; k <= iterations; k++) begin
+      if (update_clocks[k] > limit) begin
+        reruns++;
+        if (first_rerun == 0) first_rerun = k;
+      end
+    end
+  endtask
+
   // error log, oldest first
   typedef struct {
     err_e code;

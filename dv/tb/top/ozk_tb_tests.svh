@@ -3,11 +3,17 @@
 `include "ozk_tb_test_bypass.svh"
 `OZK_TB_TEST("bypass", test_bypass())
 
+`include "ozk_tb_test_diverge_floor.svh"
+`OZK_TB_TEST("diverge_floor", test_diverge_floor())
+
 `include "ozk_tb_test_errors.svh"
 `OZK_TB_TEST("errors", test_errors())
 
 `include "ozk_tb_test_irq.svh"
 `OZK_TB_TEST("irq", test_irq())
+
+`include "ozk_tb_test_job_result.svh"
+`OZK_TB_TEST("job_result", test_job_result())
 
 `include "ozk_tb_test_meet.svh"
 `OZK_TB_TEST("meet", test_meet())
