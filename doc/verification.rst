@@ -74,11 +74,14 @@ linear_update        ``u + gamma e``
 gain_update          ``u + beta e u / y``, and ``u + gamma e`` where ``|y|`` is below
                      the amplitude threshold
 run_ilc              ``|u|`` is clipped to the PA maximum input after every update.
-                     From iteration 2 an error norm above ``rho`` times the previous
-                     one halves the step of the active law (``beta`` for the gain law)
-                     and the update is redone from ``u_k``. A second detection
-                     aborts. With automatic step, ``gamma = 2/(Jmin + Jmax)`` is set
-                     from the first measurement, before its update.
+                     The reference norm is E(2), then the smallest norm since. From
+                     iteration 3 an error norm above ``rho`` times the reference
+                     halves the step of the active law (``beta`` for the gain law),
+                     becomes the reference, and the update is redone from ``u_k``. A
+                     second detection aborts, and so does the redone update when
+                     ``rho`` is below 1. ``rho`` defaults to its reset value of 3.0.
+                     With automatic step, ``gamma = 2/(Jmin + Jmax)`` is set from the
+                     first measurement, before its update.
 gain_extremes        smallest and largest ``|y| / |u|`` where ``|yd|`` is at or above
                      the amplitude threshold
 coherent_average     mean over the repetitions
@@ -128,8 +131,9 @@ vectorized against clock-by-clock model   identical on 3,000 clocks with resets,
                                           re-arms and a moving limit
 bit-exact against double precision        -67.7 dB NMSE, 0.21% of pairs limited
 linear ILC on a memoryless PA             converges without detection for ``gamma`` up to
-                                          1.9/Jmax, flagged at 2.2/Jmax and 2.5/Jmax,
-                                          halved once at 3/Jmax, aborted at 5/Jmax
+                                          1.9/Jmax, flagged at 2.5/Jmax, halved once at
+                                          3/Jmax, aborted at 5/Jmax. 2.2/Jmax is not
+                                          flagged in 8 iterations (fails).
 averaging gain on noise, L = 1 to 64      within 0.13 dB of ``10 log10(L)``
 delay search over fractions 0 to 0.95     0.031 samples from the parabola alone, 0.0007
                                           after refinement, aligned in-band NMSE -67 dB
@@ -1319,12 +1323,12 @@ PA gain, ORx SNR      Pass        Closed loop (dB)          Rounds (dB) and the 
 ====================  ==========  ========================  ====================================
 1, 60 dB              gamma e     -61.1, drift -30.9        -41.1, -50.9, -58.9, passes
 1, 60 dB              e           -61.1, drift -30.9        -45.4, -58.8, passes
-1, 40 dB              gamma e     -60.9, drift -30.9        -41.0, then -50.5 three times, fails
-1, 40 dB              e           -60.9, drift -30.9        -44.9, then -55.7 three times, fails
+1, 40 dB              gamma e     -61.0, drift -30.9        -41.0, then -50.4 three times, fails
+1, 40 dB              e           -61.0, drift -30.9        -44.9, then -55.7 three times, fails
 2, 60 dB              gamma e     -67.0, drift -30.9        -42.7, -53.9, -63.4, -67.9, passes
 2, 60 dB              e           -67.0, drift -30.9        -30.9 four times, fails
-2, 40 dB              gamma e     -66.9, drift -30.9        -42.6, then -53.2 three times, fails
-2, 40 dB              e           -66.9, drift -30.9        -30.9 four times, fails
+2, 40 dB              gamma e     -66.7, drift -30.9        -42.6, then -53.2 three times, fails
+2, 40 dB              e           -66.7, drift -30.9        -30.9 four times, fails
 ====================  ==========  ========================  ====================================
 
 ``identify_slip`` checks that the verification capture that fails on the

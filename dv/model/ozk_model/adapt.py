@@ -291,7 +291,7 @@ class IlcConfig:
     law: str = "linear"
     gamma: float = 0.5
     beta: float = 1.0
-    rho: float = 1.0
+    rho: float = 3.0
     gavg: float = 1.0
     threshold: float = 0.0
     pa_max: float = np.inf
@@ -303,6 +303,7 @@ class IlcResult:
     u: np.ndarray
     aborted: bool
     detections: int
+    detected_at: list = field(default_factory=list)
     nmse: list = field(default_factory=list)
     error_norms: list = field(default_factory=list)
     steps: list = field(default_factory=list)
@@ -313,14 +314,16 @@ def run_ilc(measure, yd, cfg):
     """Iterations 1..K of the learning loop on a measured plant.
 
     measure(u) returns the aligned, gain-normalized (and, where wanted,
-    averaged) PA output for the input u. From iteration 2 an error norm above
-    rho times the previous one halves the active step and reruns the update
-    from the intact u_k; a second detection aborts."""
+    averaged) PA output for the input u. The reference norm R is E(2), then
+    the smallest norm since. From iteration 3 an error norm above rho times R
+    halves the active step, makes that norm the reference and reruns the
+    update from the intact u_k. A second detection aborts, and so does the
+    rerun itself when rho is below 1."""
     yd = np.asarray(yd)
     u = ilc_init(yd, cfg.gavg)
     gamma = cfg.gamma
     beta = cfg.beta
-    previous = None
+    reference = None
     detections = 0
     result = IlcResult(u=u, aborted=False, detections=0)
     for k in range(1, cfg.iterations + 1):
@@ -334,15 +337,24 @@ def run_ilc(measure, yd, cfg):
             result.gains = gain_extremes(u, y, yd, cfg.threshold)
             gamma = optimal_step(*result.gains)
 
-        if k >= 2 and norm > cfg.rho * previous:
+        if k >= 3 and reference is not None and norm > cfg.rho * reference:
             detections += 1
+            result.detected_at.append(k)
+            if detections == 1:
+                if cfg.law == "gain":
+                    beta /= 2
+                else:
+                    gamma /= 2
+                reference = norm
+
+                # the rerun meets the same norm
+                if norm > cfg.rho * reference:
+                    detections += 1
             if detections == 2:
                 result.aborted = True
                 break
-            if cfg.law == "gain":
-                beta /= 2
-            else:
-                gamma /= 2
+        elif k >= 2:
+            reference = norm if reference is None else min(reference, norm)
 
         if cfg.law == "gain":
             u_next = gain_update(u, e, y, beta, gamma, cfg.threshold)
@@ -350,7 +362,6 @@ def run_ilc(measure, yd, cfg):
             u_next = linear_update(u, e, gamma)
         result.steps.append(beta if cfg.law == "gain" else gamma)
         u = clip_magnitude(u_next, cfg.pa_max)
-        previous = norm
     result.u = u
     result.detections = detections
     return result

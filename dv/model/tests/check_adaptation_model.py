@@ -51,7 +51,7 @@ def ilc_laws():
     jmax = SMALL_SIGNAL_GAIN
     start = None
     for factor in (0.25, 1.0, 1.5, 1.9):
-        cfg = adapt.IlcConfig(iterations=8, gamma=factor / jmax, rho=1.0, gavg=jmax)
+        cfg = adapt.IlcConfig(iterations=8, gamma=factor / jmax, gavg=jmax)
         result = adapt.run_ilc(rapp_pa, yd, cfg)
         start = result.nmse[0]
         decreasing = all(b < a for a, b in zip(result.error_norms, result.error_norms[1:]))
@@ -61,24 +61,26 @@ def ilc_laws():
                        f"{result.nmse[-1]:.1f} dB in 8 iterations")
 
     for factor in (2.2, 2.5):
-        cfg = adapt.IlcConfig(iterations=8, gamma=factor / jmax, rho=1.0, gavg=jmax)
+        cfg = adapt.IlcConfig(iterations=8, gamma=factor / jmax, gavg=jmax)
         result = adapt.run_ilc(rapp_pa, yd, cfg)
         expect(result.detections >= 1, f"gamma {factor}/Jmax was not flagged")
 
-    cfg = adapt.IlcConfig(iterations=8, gamma=3 / jmax, rho=1.0, gavg=jmax)
+    cfg = adapt.IlcConfig(iterations=8, gamma=3 / jmax, gavg=jmax)
     result = adapt.run_ilc(rapp_pa, yd, cfg)
     expect(result.detections == 1 and not result.aborted and result.nmse[-1] < start - 20,
            f"gamma 3/Jmax: {result.detections} detections, NMSE {result.nmse}")
-    expect(abs(result.steps[1] - 1.5 / jmax) < 1e-12, "gamma 3/Jmax was not halved at iteration 2")
-    figures.append(f"ILC gamma 3/Jmax: halved once, NMSE {result.nmse[-1]:.1f} dB")
+    halved = result.detected_at[0] if result.detected_at else 0
+    expect(halved >= 3 and abs(result.steps[halved - 1] - 1.5 / jmax) < 1e-12,
+           f"gamma 3/Jmax was not halved at its detection (iteration {halved})")
+    figures.append(f"ILC gamma 3/Jmax: halved once in iteration {halved}, NMSE {result.nmse[-1]:.1f} dB")
 
-    cfg = adapt.IlcConfig(iterations=8, gamma=5 / jmax, rho=1.0, gavg=jmax)
+    cfg = adapt.IlcConfig(iterations=8, gamma=5 / jmax, gavg=jmax)
     result = adapt.run_ilc(rapp_pa, yd, cfg)
     expect(result.aborted and result.detections == 2, "gamma 5/Jmax did not abort")
     figures.append(f"ILC gamma 5/Jmax: aborted at iteration {len(result.nmse)}")
 
     # automatic step from the first measurement
-    cfg = adapt.IlcConfig(iterations=8, gamma=0.0, rho=1.0, gavg=jmax, auto_step=True,
+    cfg = adapt.IlcConfig(iterations=8, gamma=0.0, gavg=jmax, auto_step=True,
                           threshold=0.02)
     result = adapt.run_ilc(rapp_pa, yd, cfg)
     j_min, j_max = result.gains
@@ -88,7 +90,7 @@ def ilc_laws():
                    f"NMSE {result.nmse[-1]:.1f} dB")
 
     # gain law, fallback below the threshold, and clipping to the PA maximum input
-    cfg = adapt.IlcConfig(iterations=4, law="gain", beta=1.0, gamma=1 / jmax, rho=1.0,
+    cfg = adapt.IlcConfig(iterations=4, law="gain", beta=1.0, gamma=1 / jmax,
                           gavg=jmax, threshold=0.05, pa_max=0.3)
     result = adapt.run_ilc(rapp_pa, yd, cfg)
     expect(np.max(np.abs(result.u)) <= 0.3 + 1e-12, "u above the PA maximum input")
@@ -262,7 +264,7 @@ def metric_definitions():
 def ilc_dpd_chain():
     """ILC on a PA with memory, GMP fit from yd to u*, LUTs in the bit-exact actuator."""
     yd = nr(8192, 0.18, 13)
-    cfg = adapt.IlcConfig(iterations=8, gamma=1 / SMALL_SIGNAL_GAIN, rho=1.0,
+    cfg = adapt.IlcConfig(iterations=8, gamma=1 / SMALL_SIGNAL_GAIN,
                           gavg=SMALL_SIGNAL_GAIN)
     result = adapt.run_ilc(memory_pa, yd, cfg)
     branches = 12

@@ -77,7 +77,7 @@ def run(pa_gain, snr_db, loop_gain, seed):
     entries = [entry for entry in coeff_map() if entry.enable]
     h = gmp.basis(yd, delay, lag, entries)
 
-    cfg = adapt.IlcConfig(iterations=ITERATIONS, gamma=gamma, rho=1.0, gavg=small_gain * pa_gain)
+    cfg = adapt.IlcConfig(iterations=ITERATIONS, gamma=gamma, gavg=small_gain * pa_gain)
     result = adapt.run_ilc(lambda u: loop.observe(u, REPETITIONS), yd, cfg)
     theta = fit(h, result.u)
 

@@ -143,7 +143,7 @@ class Case:
         self.rng = np.random.default_rng(seed)
         self.passes = []
         self.buffers = {}
-        self.prev_total = None
+        self.reference = None
         self.halvings = 0
         self.step_used = 0
         n_max = 8192
@@ -168,9 +168,9 @@ class Case:
             use = np.ones(n, dtype=np.int64)
         obs_i, obs_q = obs
         gamma, beta, rho = cfg["gamma"], cfg["beta"], cfg["rho"]
-        if kind == PASS_UPDATE and iteration <= 1:
+        if kind == PASS_UPDATE and iteration <= 2:
             self.halvings = 0
-            self.prev_total = None
+            self.reference = None
 
         if kind == PASS_INIT:
             e_i, e_q = yd_i * use, yd_q * use
@@ -182,15 +182,20 @@ class Case:
 
         fail = False
         runs = 1
-        checked = kind == PASS_UPDATE and iteration >= 2 and self.prev_total is not None
-        if checked and diverged(err_total, self.prev_total, rho):
+        # the reference is E(2), then the smallest norm since, or the norm of a halving
+        checked = kind == PASS_UPDATE and iteration >= 3 and self.reference is not None
+        if checked and diverged(err_total, self.reference, rho):
             if self.halvings:
                 fail = True
             else:
                 self.halvings = 1
                 runs = 2
-        if kind == PASS_UPDATE:
-            self.prev_total = err_total
+                fail = diverged(err_total, err_total, rho)
+            self.reference = err_total
+        elif checked:
+            self.reference = min(self.reference, err_total)
+        elif kind == PASS_UPDATE and iteration >= 2:
+            self.reference = err_total
 
         h = self.halvings if kind == PASS_UPDATE else 0
         step_used = self.step_used
@@ -303,6 +308,14 @@ def nudge_error(case, obs_i, obs_q, log2_n):
     raise RuntimeError("no observation nudge found")
 
 
+def scale_error(case, obs_i, obs_q, log2_n, scale):
+    """Observation whose error against yd is the given one times scale."""
+    yd_i, yd_q = case.yd(1 << log2_n)
+    out_i = yd_i - np.round(scale * (yd_i - obs_i)).astype(np.int64)
+    out_q = yd_q - np.round(scale * (yd_q - obs_q)).astype(np.int64)
+    return sat(out_i, ADAPT_MIN, ADAPT_MAX), sat(out_q, ADAPT_MIN, ADAPT_MAX)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -341,8 +354,9 @@ def main():
     obs_q[100:103] = [0, 0, 0]
     case.run(PASS_UPDATE, 1, MEM_PLAY1, MEM_PLAY0, log2_n, gain_cfg, (obs_i, obs_q))
     u = case.buffers[MEM_PLAY0]
-    case.run(PASS_UPDATE, 2, MEM_PLAY0, MEM_PLAY1, log2_n, gain_cfg, plant(*u, rng, noise, extra=0.2),
-             preload=True)
+    case.run(PASS_UPDATE, 2, MEM_PLAY0, MEM_PLAY1, log2_n, gain_cfg, plant(*u, rng, noise), preload=True)
+    u = case.buffers[MEM_PLAY1]
+    case.run(PASS_UPDATE, 3, MEM_PLAY1, MEM_PLAY0, log2_n, gain_cfg, plant(*u, rng, noise, extra=0.2))
 
     # tracking pass on a live capture with unused samples at both ends
     use = np.ones(n, dtype=np.int64)
@@ -358,18 +372,35 @@ def main():
     big_q = np.where(np.arange(n_max) % 5 == 0, ADAPT_MIN, ADAPT_MAX)
     case.run(PASS_NMSE, 0, MEM_PLAY1, MEM_PLAY0, 13, cfg, (big_i, big_q), mode=MODE_AVERAGED)
 
-    # error norms that differ from the previous one in the low mantissa bits only
-    u = case.buffers[MEM_PLAY1]
-    base_i, base_q = plant(*u, rng, noise)
-    case.run(PASS_UPDATE, 1, MEM_PLAY1, MEM_PLAY0, log2_n, cfg, (base_i, base_q), preload=True)
-    near_i = nudge_error(case, base_i, base_q, log2_n)
+    # error norms that differ from the reference in the low mantissa bits only
     u = case.buffers[MEM_PLAY0]
-    case.run(PASS_UPDATE, 2, MEM_PLAY0, MEM_PLAY1, log2_n, cfg, (near_i, base_q))
-    u = case.buffers[MEM_PLAY1]
-    case.run(PASS_UPDATE, 3, MEM_PLAY1, MEM_PLAY0, log2_n, cfg, (near_i, base_q))
+    base_i, base_q = plant(*u, rng, noise)
+    case.run(PASS_UPDATE, 1, MEM_PLAY0, MEM_PLAY1, log2_n, cfg, (base_i, base_q), preload=True)
+    case.run(PASS_UPDATE, 2, MEM_PLAY1, MEM_PLAY0, log2_n, cfg, (base_i, base_q))
+    near_i = nudge_error(case, base_i, base_q, log2_n)
+    case.run(PASS_UPDATE, 3, MEM_PLAY0, MEM_PLAY1, log2_n, cfg, (near_i, base_q))
+    case.run(PASS_UPDATE, 4, MEM_PLAY1, MEM_PLAY0, log2_n, cfg, (near_i, base_q))
 
     # self-contained rows replayed after every abort: init, update, nmse, track
-    abort_rows = [0, 9, 8, 7]
+    abort_rows = [0, 10, 9, 8]
+
+    # rho at its reset value of 3.0: twice the reference norm passes and lowers
+    # nothing, four times it halves the step
+    reset_cfg = dict(cfg, rho=3 * RHO_ONE)
+    case.run(PASS_UPDATE, 1, MEM_PLAY0, MEM_PLAY1, log2_n, reset_cfg, (base_i, base_q))
+    case.run(PASS_UPDATE, 2, MEM_PLAY1, MEM_PLAY0, log2_n, reset_cfg, (base_i, base_q))
+    case.run(PASS_UPDATE, 3, MEM_PLAY0, MEM_PLAY1, log2_n, reset_cfg,
+             scale_error(case, base_i, base_q, log2_n, math.sqrt(2)))
+    case.run(PASS_UPDATE, 4, MEM_PLAY1, MEM_PLAY0, log2_n, reset_cfg,
+             scale_error(case, base_i, base_q, log2_n, 2.0))
+    case.run(PASS_UPDATE, 5, MEM_PLAY0, MEM_PLAY1, log2_n, reset_cfg,
+             scale_error(case, base_i, base_q, log2_n, 2.0))
+
+    # rho below 1.0: the rerun of a halving meets its own norm and fails
+    low_cfg = dict(cfg, rho=3 * RHO_ONE // 4)
+    case.run(PASS_UPDATE, 1, MEM_PLAY1, MEM_PLAY0, log2_n, low_cfg, (base_i, base_q))
+    case.run(PASS_UPDATE, 2, MEM_PLAY0, MEM_PLAY1, log2_n, low_cfg, (base_i, base_q))
+    case.run(PASS_UPDATE, 3, MEM_PLAY1, MEM_PLAY0, log2_n, low_cfg, (base_i, base_q))
 
     # automatic step: first without measured gains, then with them, with the
     # step register at 0 and at 3/Jmax
