@@ -555,7 +555,7 @@ live set and traffic of the chain afterwards.
        clocks more, traffic exact through the live set.
    * - Divergence
      - ``identify_diverge``
-     - One rerun of the update pass at 3/Jmax, ``ERR_DIVERGED`` at 5/Jmax with
+     - One rerun of the update pass at 3/Jmax, ``ERR_DIVERGED`` at 6/Jmax with
        ``JOB_ERROR``, a log entry and the live set and theta kept. The logged
        phase is not checked.
    * - Strobe timeout while a change is armed
@@ -828,7 +828,7 @@ ORx gain and phase         0.9, 30 degrees
 ORx SNR                    40 dB, 60 dB in the divergence test
 CAP_SETTLE                 256 clocks
 ILC_INIT_GAIN              1/1.0727, the PA's small-signal gain
-ILC_STEP (beta), ILC_RHO   0.75, 1.0
+ILC_STEP (beta)            0.75 (``ILC_RHO`` at its reset value)
 SOLVER_LOADING             1e-5
 SOLVER_NORM_LIMIT          64 (default) in the tests of the fit and the clock
                            count, 1024 in the others
@@ -854,9 +854,9 @@ multiple of Jmax, the largest ``|y|/|u|`` over samples at or above the
 amplitude threshold in iteration 1, which the case generator computes on
 the Python mirror of the plant (1.318 with memory, N = 2,048). The
 memoryless PA of the divergence test has Jmax = 1.6, its gain, so that
-5/Jmax fits the Q2.14 step register.
-Step, rho and initial gain are written as unsigned Q2.14 as the register
-map gives them. Registers start at zero in these runs, because random
+6/Jmax fits the Q3.13 step register.
+Step and initial gain are written as unsigned Q3.13 as the register map
+gives them. Registers start at zero in these runs, because random
 initial state is the subject of the reset tests.
 
 Tests
@@ -894,12 +894,15 @@ identify_rollback       IDENTIFY to a commit (L = 2, K = 6), then IDENTIFY with 
                         PHASE_DECIDE, leave bank 0 live and committed with its theta unchanged,
                         and leave one period of traffic output bit for bit as before.
 identify_diverge        Memoryless PA of gain 1.6, 60 dB SNR, N = 2,048, L = 4, K = 5, MARGIN of
-                        0 dB, three jobs with gamma = 1.5, 3 and 5 over Jmax. A rerun of the update pass
-                        shows as a PHASE_UPDATE lasting more than 3N/4 + 100 clocks in one
-                        iteration. 1.5/Jmax must run no rerun and 3/Jmax exactly one, both end
-                        without ERR_DIVERGED and with a candidate NMSE below -35 dB. 5/Jmax
-                        must end with ERR_DIVERGED logged and the live set and its theta
-                        unchanged.
+                        0 dB, four jobs with gamma = 1.5, 3, 5 and 6 over Jmax. A rerun of the
+                        update pass shows as a PHASE_UPDATE lasting more than 3N/4 + 100 clocks
+                        in one iteration. The reruns and the iteration of the first must equal
+                        those of the model's ``run_ilc`` on the same PA (``diverge.txt``: none at
+                        1.5/Jmax, one in iteration 3 at 3, 5 and 6/Jmax). A job whose step after
+                        its halvings lies below 2/Jmax must end without ERR_DIVERGED and with a
+                        candidate NMSE below -35 dB. The job the model aborts (6/Jmax) must end
+                        with ERR_DIVERGED logged and the live set and its theta unchanged, and
+                        the others must log no ERR_DIVERGED.
 identify_diverge_floor  The PA with memory at 40 dB ORx SNR, N = 1,024 of the N = 2,048 signal,
                         L = 16, K = 8, the linear law, ``ALIGN_FIXED`` and ``CH_ALIGN_STEP`` =
                         0x2000 (gamma = 1.0, below 2/Jmax). ``ILC_RHO``, the other ``ILC_*``
@@ -984,7 +987,7 @@ identify_peak_backoff   The same with the largest magnitude 20 dB below full sca
 identify_step_bound     The memoryless PA of ``identify_diverge`` with gamma = 1.9/Jmax and
                         2.5/Jmax. Neither may log ``ERR_DIVERGED``. The number of update reruns
                         and the iteration of the first must equal those of the model's
-                        ``run_ilc`` on the same PA (none at 1.9/Jmax, one in iteration 2 at
+                        ``run_ilc`` on the same PA (none at 1.9/Jmax, one in iteration 4 at
                         2.5/Jmax).
 identify_overrange      IDENTIFY with N = 2,048, L = 4, K = 1, aborted in PHASE_TRIAL. Overrange
                         is forced on lane 0 of pair 515 of repetition 1 and on lane 1 of the
@@ -1178,7 +1181,7 @@ Results
 ~~~~~~~
 
 The table gives the results of ``make test`` on the Macro build with the
-register formats of the register map (step and init gain Q3.13, rho Q4.12).
+register formats of the register map (step and init gain Q3.13).
 The closed-loop NMSE is measured at the PA output in traffic after the
 commit, against the desired signal at the plant's true delay.
 
@@ -1429,9 +1432,11 @@ N = 1,024 under the gain law with ``CH_PEAK_LIMIT`` at 0x2000, L = 32 and
 N = 1,024, and L = 1 with N = 4,096 and 8,192. With ``CAP_REJECT_LIMIT`` = 3
 and L = 2 the ORx is blanked from the first PHASE_CAPTURE, and the job must
 end with ``ERR_CAP_REJECTS`` in that phase and four blanking rejections. Last,
-the PA gain is raised to 1.6 and the step set to 5/Jmax with five
-iterations, where the model's ``run_ilc`` aborts, and the job must end with
-``ERR_DIVERGED``. Every job must leave bank 0 live and committed.
+the PA gain is raised to 1.6 and the steps of ``diverge.txt`` that stay above
+2/Jmax after their halvings (5 and 6/Jmax) are run with five iterations. The
+job must end with ``ERR_DIVERGED`` where the model's ``run_ilc`` aborts
+(6/Jmax) and log no ERR_DIVERGED where it does not (5/Jmax). Every job must
+leave bank 0 live and committed.
 
 ``small_abort`` sends ABORT to a second IDENTIFY after 80 slope writes of its
 fit. The bin fitter must see the abort after more than 64 and fewer than 128

@@ -5,7 +5,7 @@ IDENTIFY_SCORED := linear gain bitexact selection average abort_armed
 IDENTIFY_DIR := $(BUILD)/identify_tb
 IDENTIFY_CASES := dv/tests/cases
 IDENTIFY_INPUTS := $(IDENTIFY_CASES)/identify_nr_2048.hex $(IDENTIFY_CASES)/identify_nr_8192.hex \
-  $(IDENTIFY_CASES)/identify_gains.txt
+  $(IDENTIFY_CASES)/identify_gains.txt $(IDENTIFY_CASES)/diverge.txt
 # registers start at zero, random initial state is the reset tests' job
 IDENTIFY_RUN_FLAGS := +verilator+seed+5 +verilator+rand+reset+0
 

@@ -59,7 +59,6 @@
     reg_write(REG_ILC_CTRL, 32'(iterations) | (32'(auto_step) << 5) | (32'(log2_l) << 8) |
               (32'(log2_n) << 12));
     reg_write(REG_ILC_STEP, 32'(int'($floor(0.75 * STEP_ONE + 0.5))));
-    reg_write(REG_ILC_RHO, 32'(int'($floor(RHO_ONE + 0.5))));
     reg_write(REG_ILC_INIT_GAIN, 32'(int'($floor(STEP_ONE / pa_small_gain + 0.5))));
     info("iterations", $sformatf("%0d", iterations));
     info("gain_law", "0");

@@ -163,12 +163,11 @@
   endtask
 
   task automatic set_ilc(input int iterations, input bit gain_law, input int log2_l,
-                         input int log2_n, input real beta, input real rho);
+                         input int log2_n, input real beta);
     // alignment is programmed from the plant, so the estimate is bypassed
     reg_write(REG_ILC_CTRL, 32'(iterations) | (32'(gain_law) << 4) | (32'd1 << 6) |
               (32'(log2_l) << 8) | (32'(log2_n) << 12));
     reg_write(REG_ILC_STEP, 32'(int'($floor(beta * STEP_ONE + 0.5))));
-    reg_write(REG_ILC_RHO, 32'(int'($floor(rho * RHO_ONE + 0.5))));
     reg_write(REG_ILC_INIT_GAIN, 32'(int'($floor(STEP_ONE / pa_small_gain + 0.5))));
     info("iterations", $sformatf("%0d", iterations));
     info("gain_law", $sformatf("%0d", gain_law));
@@ -191,7 +190,7 @@
     reg_write(REG_IRQ_ENABLE, 32'h3);
     write_datapath(chain);
     write_alignment(chain, step_jmax / j_max);
-    set_ilc(iterations, gain_law, log2_l, $clog2(length), 0.75, 1.0);
+    set_ilc(iterations, gain_law, log2_l, $clog2(length), 0.75);
     reg_write(REG_CAP_SETTLE, 32'd256);
     reg_write(REG_SOLVER_LOADING, SOLVER_LOADING);
 
@@ -418,6 +417,36 @@
         if (first_rerun == 0) first_rerun = k;
       end
     end
+  endtask
+
+  // model's detections per step, from a file of step_bound_cases.py
+  typedef struct {
+    real factor;
+    int reruns;
+    int first;
+    bit aborted;
+  } detection_t;
+
+  task automatic read_detections(input string name, output detection_t rows[$]);
+    string path;
+    string line;
+    int fd;
+    detection_t row;
+    int aborted;
+    rows.delete();
+    path = {case_dir, "/", name};
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    while ($fgets(line, fd) != 0) begin
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(line, "%f %d %d %d", row.factor, row.reruns, row.first, aborted) != 4) begin
+        $fatal(1, "bad line in %s: %s", path, line);
+      end
+      row.aborted = aborted != 0;
+      rows.push_back(row);
+    end
+    $fclose(fd);
+    if (rows.size() == 0) $fatal(1, "no steps in %s", path);
   endtask
 
   // error log, oldest first

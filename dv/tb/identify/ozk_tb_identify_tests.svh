@@ -124,8 +124,10 @@
                      log_entries.size(), mismatches), 1'b0);
   endtask
 
+  // Steps from the model's file. A step that ends at or below 2/Jmax after
+  // its halvings must converge, a step the model aborts must end the job.
   task automatic test_diverge();
-    real factors[3] = '{1.5, 3.0, 5.0};
+    detection_t steps[$];
     err_e result;
     logic [31:0] status;
     logic [31:0] step_after;
@@ -134,12 +136,14 @@
     int first_rerun;
     string figures;
     real nmse;
+    real settled;
     int live_bank;
     logic [31:0] cand_err;
     logic [31:0] cand_ref;
+    read_detections("diverge.txt", steps);
     bring_up(2048, 2, 5, 1'b0, 1'b0, 60.0, 40, 1.5);
 
-    // A PA gain of 1.6 puts 5/Jmax inside the Q3.13 step register. The
+    // A PA gain of 1.6 puts 6/Jmax inside the Q3.13 step register. The
     // memoryless gains scale with it exactly.
     foreach (u_plant.pa[c]) u_plant.pa[c].gain = DIVERGE_PA_GAIN;
     pa_small_gain = pa_small_gain * DIVERGE_PA_GAIN;
@@ -149,8 +153,8 @@
     reg_write(REG_MARGIN, 32'(MARGIN_ONE));
     relax_norm_limit();
     figures = "";
-    foreach (factors[n]) begin
-      write_step(chain, factors[n] / j_max);
+    foreach (steps[n]) begin
+      write_step(chain, steps[n].factor / j_max);
       chain_status(status);
       live_bank = int'(status[1:0]) - 1;
       if (live_bank >= 0) read_theta(chain, live_bank, theta);
@@ -164,25 +168,31 @@
       reg_read(chain_reg(chain, CH_NMSE_CAND_ERR), cand_err);
       reg_read(chain_reg(chain, CH_NMSE_CAND_REF), cand_ref);
       nmse = nmse_db(cand_err, cand_ref);
-      info("diverge", $sformatf("%.1f %0d %0d %0d %.2f %h", factors[n], result, reruns, first_rerun,
+      info("diverge", $sformatf("%.1f %0d %0d %0d %.2f %h", steps[n].factor, result, reruns, first_rerun,
                                 nmse, step_after));
       figures = {figures, $sformatf(" %.1f/Jmax: code %0d, %0d reruns (iteration %0d), NMSE %.1f dB;",
-                                    factors[n], result, reruns, first_rerun, nmse)};
-      if (factors[n] < 4.0) begin
-        if (result != ERR_NONE && result != ERR_NOT_BETTER) begin
-          fail($sformatf("%.1f/Jmax: IDENTIFY ended with code %0d", factors[n], result));
-        end
-        if (reruns != (factors[n] < 2.0 ? 0 : 1)) begin
-          fail($sformatf("%.1f/Jmax: %0d update reruns", factors[n], reruns));
-        end
-        if (log_has(ERR_DIVERGED)) fail($sformatf("%.1f/Jmax: divergence logged", factors[n]));
-        if (nmse > -35.0) fail($sformatf("%.1f/Jmax: candidate NMSE %.1f dB, not converged", factors[n], nmse));
-      end else begin
-        if (result != ERR_DIVERGED) fail($sformatf("%.1f/Jmax: IDENTIFY ended with code %0d", factors[n], result));
-        if (!log_has(ERR_DIVERGED)) fail("no ERR_DIVERGED log entry");
+                                    steps[n].factor, result, reruns, first_rerun, nmse)};
+      if (reruns != steps[n].reruns || first_rerun != steps[n].first) begin
+        fail($sformatf("%.1f/Jmax: %0d update reruns first in iteration %0d, model %0d in iteration %0d",
+                       steps[n].factor, reruns, first_rerun, steps[n].reruns, steps[n].first));
+      end
+      settled = steps[n].factor / real'(1 << steps[n].reruns);
+      if (steps[n].aborted) begin
+        if (result != ERR_DIVERGED) fail($sformatf("%.1f/Jmax: IDENTIFY ended with code %0d", steps[n].factor, result));
+        if (!log_has(ERR_DIVERGED)) fail($sformatf("%.1f/Jmax: no ERR_DIVERGED log entry", steps[n].factor));
         if (!last_irq_status[IRQ_JOB_ERROR]) fail("divergence raised no JOB_ERROR");
         expect_idle_chain(sel_e'(status[1:0]), "diverged");
         if (live_bank >= 0) expect_theta(theta, live_bank, "diverged");
+      end else begin
+        if (result == ERR_DIVERGED || log_has(ERR_DIVERGED)) begin
+          fail($sformatf("%.1f/Jmax: divergence logged, the model does not abort", steps[n].factor));
+        end
+        if (settled < 2.0) begin
+          if (result != ERR_NONE && result != ERR_NOT_BETTER) begin
+            fail($sformatf("%.1f/Jmax: IDENTIFY ended with code %0d", steps[n].factor, result));
+          end
+          if (nmse > -35.0) fail($sformatf("%.1f/Jmax: candidate NMSE %.1f dB, not converged", steps[n].factor, nmse));
+        end
       end
     end
     finish(figures, 1'b0);

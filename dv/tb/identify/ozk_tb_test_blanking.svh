@@ -12,7 +12,7 @@
     relax_norm_limit();
     reg_write(REG_MARGIN, 32'(MARGIN_ONE));
     commit_reference();
-    set_ilc(2, 1'b0, 1, $clog2(samples), 0.75, 1.0);
+    set_ilc(2, 1'b0, 1, $clog2(samples), 0.75);
     reg_write(REG_CAP_REJECT_LIMIT, 32'(REJECT_LIMIT));
     stride = samples / 2 + REPETITION_GAP;
 

@@ -35,7 +35,7 @@
     pa_small_gain = gain_value;
     j_min = low;
     j_max = high;
-    set_ilc(2, 1'b0, 0, $clog2(samples), 0.75, 1.0);
+    set_ilc(2, 1'b0, 0, $clog2(samples), 0.75);
     write_step(chain, 1.0 / j_max);
 
     // solver limits at their reset values, against which the model decided

@@ -7,7 +7,7 @@
     reg_write(REG_IRQ_ENABLE, 32'h3);
     write_datapath(chain);
     write_alignment(chain, 1.0 / j_max);
-    set_ilc(iterations, 1'b0, log2_l, $clog2(samples), 0.75, 1.0);
+    set_ilc(iterations, 1'b0, log2_l, $clog2(samples), 0.75);
     reg_write(REG_CAP_SETTLE, 32'd256);
     reg_write(REG_SOLVER_LOADING, SOLVER_LOADING);
     relax_norm_limit();

@@ -18,7 +18,7 @@
     expect_idle_chain(SEL_BYPASS, "within");
 
     // live set for the slips between captures
-    set_ilc(2, 1'b0, 0, $clog2(samples), 0.75, 1.0);
+    set_ilc(2, 1'b0, 0, $clog2(samples), 0.75);
     reg_write(REG_MARGIN, 32'(MARGIN_ONE));
     commit_reference();
     reg_write(REG_CAP_REJECT_LIMIT, 32'(REJECT_LIMIT));

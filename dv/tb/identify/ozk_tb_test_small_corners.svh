@@ -192,7 +192,7 @@
   task automatic small_identify_rolled_back(input string where, input int log2_l, input int log2_n,
                                             input bit gain_law);
     err_e result;
-    set_ilc(1, gain_law, log2_l, log2_n, 0.75, 1.0);
+    set_ilc(1, gain_law, log2_l, log2_n, 0.75);
     read_log();
     clear_hooks();
     start_job(JOB_IDENTIFY, chain);
@@ -203,6 +203,8 @@
   endtask
 
   task automatic test_small_corners();
+    detection_t steps[$];
+    string figures;
     err_e result;
     logic [31:0] word;
     longint unsigned blank_cycle;
@@ -219,7 +221,7 @@
     small_identify_rolled_back("l1_n8192", 0, 13, 1'b0);
 
     // transmit blanking from the start of the first ILC capture
-    set_ilc(2, 1'b0, 1, $clog2(samples), 0.75, 1.0);
+    set_ilc(2, 1'b0, 1, $clog2(samples), 0.75);
     reg_write(REG_CAP_REJECT_LIMIT, 32'(SMALL_REJECT_LIMIT));
     read_log();
     clear_hooks();
@@ -247,20 +249,33 @@
     end
     expect_bank0_kept("blanking");
 
-    // A PA gain of 1.6 puts 5/Jmax inside the step register, where the model
-    // aborts the linear law on a memoryless PA.
+    // Steps that stay above 2/Jmax after a halving, at a PA gain of 1.6, with
+    // the model's outcome on the same memoryless PA.
+    read_detections("diverge.txt", steps);
     u_plant.pa[chain].gain = SMALL_DIVERGE_PA_GAIN;
     pa_small_gain = pa_small_gain * SMALL_DIVERGE_PA_GAIN;
     j_max = j_max * SMALL_DIVERGE_PA_GAIN;
-    set_ilc(5, 1'b0, 2, $clog2(samples), 0.75, 1.0);
-    write_step(chain, 5.0 / j_max);
-    read_log();
-    clear_hooks();
-    start_job(JOB_IDENTIFY, chain);
-    wait_job(400000, 1'b1, result);
-    info("diverge_result", $sformatf("%0d", result));
-    expect_small_error(result, ERR_DIVERGED, -1, "divergence");
-    expect_bank0_kept("divergence");
-    finish("rolled back at L = 64 N = 1024 with the gain law, L = 32 N = 1024, L = 1 N = 4096 and N = 8192; blanking ERR_CAP_REJECTS; 5/Jmax ERR_DIVERGED",
-           1'b0);
+    set_ilc(5, 1'b0, 2, $clog2(samples), 0.75);
+    figures = "";
+    foreach (steps[n]) begin
+      if (steps[n].factor / real'(1 << steps[n].reruns) < 2.0) continue;
+      write_step(chain, steps[n].factor / j_max);
+      read_log();
+      clear_hooks();
+      start_job(JOB_IDENTIFY, chain);
+      wait_job(400000, 1'b1, result);
+      info("diverge_result", $sformatf("%.1f %0d", steps[n].factor, result));
+      figures = {figures, $sformatf("; %.1f/Jmax code %0d", steps[n].factor, result)};
+      if (steps[n].aborted) begin
+        expect_small_error(result, ERR_DIVERGED, -1, $sformatf("%.1f/Jmax", steps[n].factor));
+      end else begin
+        read_log();
+        if (result == ERR_DIVERGED || log_has(ERR_DIVERGED)) begin
+          fail($sformatf("%.1f/Jmax: divergence logged, the model does not abort", steps[n].factor));
+        end
+      end
+      expect_bank0_kept($sformatf("%.1f/Jmax", steps[n].factor));
+    end
+    finish({"rolled back at L = 64 N = 1024 with the gain law, L = 32 N = 1024, L = 1 N = 4096 and N = 8192; blanking ERR_CAP_REJECTS",
+            figures}, 1'b0);
   endtask

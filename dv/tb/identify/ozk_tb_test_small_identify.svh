@@ -49,7 +49,7 @@
     repeat (200) @(posedge clk);
     reg_write(REG_IRQ_ENABLE, 32'h3);
     write_alignment(chain, 1.0 / j_max);
-    set_ilc(SMALL_ITERATIONS, 1'b0, SMALL_LOG2_L, $clog2(samples), 0.75, 1.0);
+    set_ilc(SMALL_ITERATIONS, 1'b0, SMALL_LOG2_L, $clog2(samples), 0.75);
     reg_write(REG_CAP_SETTLE, 32'd256);
     reg_write(REG_TRACK_MU, SMALL_MU_FP32);
     reg_read(REG_TRACK_MU, mu);

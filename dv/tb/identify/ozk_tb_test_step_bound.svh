@@ -1,11 +1,6 @@
   // linear-law steps just inside and just outside 2/Jmax, against the model's detections
   task automatic test_step_bound();
-    real factors[2];
-    int expected_reruns[2];
-    int expected_first[2];
-    int aborted;
-    int fd;
-    string path;
+    detection_t steps[$];
     err_e result;
     int reruns;
     int first_rerun;
@@ -14,16 +9,7 @@
     logic [31:0] cand_ref;
     string figures;
 
-    path = {case_dir, "/step_bound.txt"};
-    fd = $fopen(path, "r");
-    if (fd == 0) $fatal(1, "cannot open %s", path);
-    foreach (factors[n]) begin
-      if ($fscanf(fd, "%f %d %d %d", factors[n], expected_reruns[n], expected_first[n], aborted) != 4) begin
-        $fatal(1, "short line %0d in %s", n, path);
-      end
-    end
-    $fclose(fd);
-
+    read_detections("step_bound.txt", steps);
     bring_up(2048, 2, 5, 1'b0, 1'b0, 60.0, 40, 1.9);
     foreach (u_plant.pa[c]) u_plant.pa[c].gain = DIVERGE_PA_GAIN;
     pa_small_gain = pa_small_gain * DIVERGE_PA_GAIN;
@@ -34,8 +20,8 @@
     relax_norm_limit();
     tracing = 1'b0;
     figures = "";
-    foreach (factors[n]) begin
-      write_step(chain, factors[n] / j_max);
+    foreach (steps[n]) begin
+      write_step(chain, steps[n].factor / j_max);
       read_log();
       clear_hooks();
       start_job(JOB_IDENTIFY, chain);
@@ -45,16 +31,17 @@
       reg_read(chain_reg(chain, CH_NMSE_CAND_ERR), cand_err);
       reg_read(chain_reg(chain, CH_NMSE_CAND_REF), cand_ref);
       nmse = nmse_db(cand_err, cand_ref);
-      info("bound", $sformatf("%.1f %0d %0d %0d %.2f", factors[n], result, reruns, first_rerun, nmse));
+      info("bound", $sformatf("%.1f %0d %0d %0d %.2f", steps[n].factor, result, reruns, first_rerun, nmse));
       figures = {figures, $sformatf(" %.1f/Jmax: code %0d, %0d reruns (iteration %0d), candidate NMSE %.1f dB;",
-                                    factors[n], result, reruns, first_rerun, nmse)};
+                                    steps[n].factor, result, reruns, first_rerun, nmse)};
+      if (steps[n].aborted) fail($sformatf("%.1f/Jmax: the model aborts, not a step-bound case", steps[n].factor));
       if (result != ERR_NONE && result != ERR_NOT_BETTER) begin
-        fail($sformatf("%.1f/Jmax: IDENTIFY ended with code %0d", factors[n], result));
+        fail($sformatf("%.1f/Jmax: IDENTIFY ended with code %0d", steps[n].factor, result));
       end
-      if (log_has(ERR_DIVERGED)) fail($sformatf("%.1f/Jmax: divergence logged", factors[n]));
-      if (reruns != expected_reruns[n] || first_rerun != expected_first[n]) begin
+      if (log_has(ERR_DIVERGED)) fail($sformatf("%.1f/Jmax: divergence logged", steps[n].factor));
+      if (reruns != steps[n].reruns || first_rerun != steps[n].first) begin
         fail($sformatf("%.1f/Jmax: %0d update reruns first in iteration %0d, model %0d in iteration %0d",
-                       factors[n], reruns, first_rerun, expected_reruns[n], expected_first[n]));
+                       steps[n].factor, reruns, first_rerun, steps[n].reruns, steps[n].first));
       end
     end
     finish(figures, 1'b0);

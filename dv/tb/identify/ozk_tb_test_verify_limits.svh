@@ -60,7 +60,7 @@
     // drop what the aborted VERIFY left in the shadow bank, keeping DPD on bank 0
     reg_write(chain_reg(chain, CH_CTRL), 32'h3);
     reg_write(REG_SOLVER_COND_LIMIT, 32'h3F80_0000);
-    set_ilc(2, 1'b0, 0, 12, 0.75, 1.0);
+    set_ilc(2, 1'b0, 0, 12, 0.75);
     read_log();
     clear_hooks();
     start_job(JOB_IDENTIFY, chain);

@@ -22,9 +22,8 @@ module ozk_tb_top
   // 307.2 MHz
   localparam real CLOCK_PERIOD_NS = 1000.0 / 307.2;
 
-  // step and init gain registers are unsigned Q3.13, rho is unsigned Q4.12
+  // step and init gain registers are unsigned Q3.13
   localparam real STEP_ONE = 8192.0;
-  localparam real RHO_ONE = 4096.0;
   localparam real GAIN_ONE = 262144.0;
   localparam int MARGIN_ONE = 4096;
   localparam real DIVERGE_PA_GAIN = 1.6;
