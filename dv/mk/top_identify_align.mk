@@ -49,7 +49,7 @@ test-identify_align_loop20: $(TOP_TB_MACRO) $(ALIGN_INPUTS)
 	$(PYTHON) dv/tb/identify/score_align.py align_loop20 $(IDENTIFY_DIR)/align_loop20 \
 	  $(IDENTIFY_DIR)/align_loop20_reference
 
-# regenerates the committed PA delay and gain and the step-bound detections; the tests use the committed files
+# regenerates the committed PA delay and gain and the divergence detections; the tests use the committed files
 .PHONY: align-truth
 align-truth:
 	$(PYTHON) $(IDENTIFY_CASES)/align_truth.py --out $(IDENTIFY_CASES)
