@@ -345,7 +345,9 @@ def main():
     u = case.buffers[MEM_PLAY1]
     case.run(PASS_UPDATE, 4, MEM_PLAY1, MEM_PLAY0, log2_n, cfg, plant(*u, rng, noise, extra=0.15))
 
-    # gain law: a new identification, then a rescued divergence with beta halved
+    # Gain law: a new identification, then a rescued divergence with beta halved.
+    # A pass after a gain-law pass starts from a preloaded u, because the
+    # gain-law output is only checked within its tolerance.
     gain_cfg = dict(cfg, gain_law=1, pa_max=int(0.45 * 32768))
     u = case.buffers[MEM_PLAY1]
     obs_i, obs_q = plant(*u, rng, noise)
@@ -356,7 +358,8 @@ def main():
     u = case.buffers[MEM_PLAY0]
     case.run(PASS_UPDATE, 2, MEM_PLAY0, MEM_PLAY1, log2_n, gain_cfg, plant(*u, rng, noise), preload=True)
     u = case.buffers[MEM_PLAY1]
-    case.run(PASS_UPDATE, 3, MEM_PLAY1, MEM_PLAY0, log2_n, gain_cfg, plant(*u, rng, noise, extra=0.2))
+    case.run(PASS_UPDATE, 3, MEM_PLAY1, MEM_PLAY0, log2_n, gain_cfg, plant(*u, rng, noise, extra=0.2),
+             preload=True)
 
     # tracking pass on a live capture with unused samples at both ends
     use = np.ones(n, dtype=np.int64)
