@@ -76,14 +76,15 @@ Checks that fail or do not run
        UPDATE), and PHASE_LUT of IDENTIFY was not seen in four attempts.
    * - ``model_selfcheck``
      - With the divergence rule of the ILC description (a reference norm
-       that starts at E(2) and keeps the smallest norm since, rho of 3.0 at
+       of twice E(1), then E(2) and the smallest norm since, rho of 3.0 at
        reset) the model does not flag gamma = 2.2/Jmax on the noiseless
        memoryless PA of the self-check in 8 iterations, nor in 15. Its error
        norm settles near -30.7 dB and then grows by about 0.3 dB an
        iteration, so it never exceeds three times the reference. The
        requirement that divergence above 2/Jmax is flagged therefore does
        not hold at 2.2/Jmax. The model flags 2.5/Jmax in iteration 6 and
-       3/Jmax in iteration 4, and aborts 5/Jmax in iteration 7.
+       3/Jmax in iteration 4, and halves 5/Jmax in iteration 2 and aborts it
+       in iteration 6.
    * - Size of the flip-flop LUTs and the correlator
      - In one actuator, LUT storage and its read multiplexers are 47 % of the
        cells and the complex multipliers 37 %. A correlator of 64 lanes is

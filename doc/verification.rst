@@ -74,12 +74,13 @@ linear_update        ``u + gamma e``
 gain_update          ``u + beta e u / y``, and ``u + gamma e`` where ``|y|`` is below
                      the amplitude threshold
 run_ilc              ``|u|`` is clipped to the PA maximum input after every update.
-                     The reference norm is E(2), then the smallest norm since. From
-                     iteration 3 an error norm above ``rho`` times the reference
-                     halves the step of the active law (``beta`` for the gain law),
-                     becomes the reference, and the update is redone from ``u_k``. A
-                     second detection aborts, and so does the redone update when
-                     ``rho`` is below 1. ``rho`` defaults to its reset value of 3.0.
+                     The reference norm is twice E(1), then E(2), then the smallest
+                     norm since. From iteration 2 an error norm above ``rho`` times
+                     the reference halves the step of the active law (``beta`` for
+                     the gain law), becomes the reference, and the update is redone
+                     from ``u_k``. A second detection aborts, and so does the redone
+                     update when ``rho`` is below 1. ``rho`` defaults to its reset
+                     value of 3.0.
                      With automatic step, ``gamma = 2/(Jmin + Jmax)`` is set from the
                      first measurement, before its update.
 gain_extremes        smallest and largest ``|y| / |u|`` where ``|yd|`` is at or above
@@ -555,7 +556,7 @@ live set and traffic of the chain afterwards.
        clocks more, traffic exact through the live set.
    * - Divergence
      - ``identify_diverge``
-     - One rerun of the update pass at 3/Jmax, ``ERR_DIVERGED`` at 6/Jmax with
+     - One rerun of the update pass at 3/Jmax, ``ERR_DIVERGED`` at 5/Jmax with
        ``JOB_ERROR``, a log entry and the live set and theta kept. The logged
        phase is not checked.
    * - Strobe timeout while a change is armed
@@ -854,7 +855,7 @@ multiple of Jmax, the largest ``|y|/|u|`` over samples at or above the
 amplitude threshold in iteration 1, which the case generator computes on
 the Python mirror of the plant (1.318 with memory, N = 2,048). The
 memoryless PA of the divergence test has Jmax = 1.6, its gain, so that
-6/Jmax fits the Q3.13 step register.
+5/Jmax fits the Q3.13 step register.
 Step and initial gain are written as unsigned Q3.13 as the register map
 gives them. Registers start at zero in these runs, because random
 initial state is the subject of the reset tests.
@@ -894,15 +895,15 @@ identify_rollback       IDENTIFY to a commit (L = 2, K = 6), then IDENTIFY with 
                         PHASE_DECIDE, leave bank 0 live and committed with its theta unchanged,
                         and leave one period of traffic output bit for bit as before.
 identify_diverge        Memoryless PA of gain 1.6, 60 dB SNR, N = 2,048, L = 4, K = 5, MARGIN of
-                        0 dB, four jobs with gamma = 1.5, 3, 5 and 6 over Jmax. A rerun of the
+                        0 dB, three jobs with gamma = 1.5, 3 and 5 over Jmax. A rerun of the
                         update pass shows as a PHASE_UPDATE lasting more than 3N/4 + 100 clocks
                         in one iteration. The reruns and the iteration of the first must equal
                         those of the model's ``run_ilc`` on the same PA (``diverge.txt``: none at
-                        1.5/Jmax, one in iteration 3 at 3, 5 and 6/Jmax). A job whose step after
-                        its halvings lies below 2/Jmax must end without ERR_DIVERGED and with a
-                        candidate NMSE below -35 dB. The job the model aborts (6/Jmax) must end
-                        with ERR_DIVERGED logged and the live set and its theta unchanged, and
-                        the others must log no ERR_DIVERGED.
+                        1.5/Jmax, one in iteration 3 at 3/Jmax, one in iteration 2 at 5/Jmax).
+                        A job whose step after its halvings lies below 2/Jmax must end without
+                        ERR_DIVERGED and with a candidate NMSE below -35 dB. The job the model
+                        aborts (5/Jmax) must end with ERR_DIVERGED logged and the live set and
+                        its theta unchanged, and the others must log no ERR_DIVERGED.
 identify_diverge_floor  The PA with memory at 40 dB ORx SNR, N = 1,024 of the N = 2,048 signal,
                         L = 16, K = 8, the linear law, ``ALIGN_FIXED`` and ``CH_ALIGN_STEP`` =
                         0x2000 (gamma = 1.0, below 2/Jmax). ``ILC_RHO``, the other ``ILC_*``
@@ -1433,10 +1434,10 @@ N = 1,024, and L = 1 with N = 4,096 and 8,192. With ``CAP_REJECT_LIMIT`` = 3
 and L = 2 the ORx is blanked from the first PHASE_CAPTURE, and the job must
 end with ``ERR_CAP_REJECTS`` in that phase and four blanking rejections. Last,
 the PA gain is raised to 1.6 and the steps of ``diverge.txt`` that stay above
-2/Jmax after their halvings (5 and 6/Jmax) are run with five iterations. The
-job must end with ``ERR_DIVERGED`` where the model's ``run_ilc`` aborts
-(6/Jmax) and log no ERR_DIVERGED where it does not (5/Jmax). Every job must
-leave bank 0 live and committed.
+2/Jmax after their halvings (5/Jmax) are run with five iterations. A job must
+end with ``ERR_DIVERGED`` where the model's ``run_ilc`` aborts and log no
+ERR_DIVERGED where it does not. Every job must leave bank 0 live and
+committed.
 
 ``small_abort`` sends ABORT to a second IDENTIFY after 80 slope writes of its
 fit. The bin fitter must see the abort after more than 64 and fewer than 128

@@ -314,11 +314,11 @@ def run_ilc(measure, yd, cfg):
     """Iterations 1..K of the learning loop on a measured plant.
 
     measure(u) returns the aligned, gain-normalized (and, where wanted,
-    averaged) PA output for the input u. The reference norm R is E(2), then
-    the smallest norm since. From iteration 3 an error norm above rho times R
-    halves the active step, makes that norm the reference and reruns the
-    update from the intact u_k. A second detection aborts, and so does the
-    rerun itself when rho is below 1."""
+    averaged) PA output for the input u. The reference norm R is 2 E(1), then
+    E(2), then the smallest norm since. From iteration 2 an error norm above
+    rho times R halves the active step, makes that norm the reference and
+    reruns the update from the intact u_k. A second detection aborts, and so
+    does the rerun itself when rho is below 1."""
     yd = np.asarray(yd)
     u = ilc_init(yd, cfg.gavg)
     gamma = cfg.gamma
@@ -337,7 +337,7 @@ def run_ilc(measure, yd, cfg):
             result.gains = gain_extremes(u, y, yd, cfg.threshold)
             gamma = optimal_step(*result.gains)
 
-        if k >= 3 and reference is not None and norm > cfg.rho * reference:
+        if k >= 2 and norm > cfg.rho * reference:
             detections += 1
             result.detected_at.append(k)
             if detections == 1:
@@ -353,8 +353,12 @@ def run_ilc(measure, yd, cfg):
             if detections == 2:
                 result.aborted = True
                 break
-        elif k >= 2:
-            reference = norm if reference is None else min(reference, norm)
+        elif k == 1:
+            reference = 2 * norm
+        elif k == 2:
+            reference = norm
+        else:
+            reference = min(reference, norm)
 
         if cfg.law == "gain":
             u_next = gain_update(u, e, y, beta, gamma, cfg.threshold)

@@ -143,7 +143,7 @@
     read_detections("diverge.txt", steps);
     bring_up(2048, 2, 5, 1'b0, 1'b0, 60.0, 40, 1.5);
 
-    // A PA gain of 1.6 puts 6/Jmax inside the Q3.13 step register. The
+    // A PA gain of 1.6 puts 5/Jmax inside the Q3.13 step register. The
     // memoryless gains scale with it exactly.
     foreach (u_plant.pa[c]) u_plant.pa[c].gain = DIVERGE_PA_GAIN;
     pa_small_gain = pa_small_gain * DIVERGE_PA_GAIN;

@@ -168,7 +168,7 @@ class Case:
             use = np.ones(n, dtype=np.int64)
         obs_i, obs_q = obs
         gamma, beta, rho = cfg["gamma"], cfg["beta"], cfg["rho"]
-        if kind == PASS_UPDATE and iteration <= 2:
+        if kind == PASS_UPDATE and iteration <= 1:
             self.halvings = 0
             self.reference = None
 
@@ -182,8 +182,8 @@ class Case:
 
         fail = False
         runs = 1
-        # the reference is E(2), then the smallest norm since, or the norm of a halving
-        checked = kind == PASS_UPDATE and iteration >= 3 and self.reference is not None
+        # the reference is 2 E(1), then E(2), then the smallest norm since or the norm of a halving
+        checked = kind == PASS_UPDATE and iteration >= 2 and self.reference is not None
         if checked and diverged(err_total, self.reference, rho):
             if self.halvings:
                 fail = True
@@ -192,9 +192,11 @@ class Case:
                 runs = 2
                 fail = diverged(err_total, err_total, rho)
             self.reference = err_total
-        elif checked:
+        elif kind == PASS_UPDATE and iteration <= 1:
+            self.reference = 2 * err_total
+        elif checked and iteration >= 3:
             self.reference = min(self.reference, err_total)
-        elif kind == PASS_UPDATE and iteration >= 2:
+        elif kind == PASS_UPDATE:
             self.reference = err_total
 
         h = self.halvings if kind == PASS_UPDATE else 0
@@ -387,23 +389,32 @@ def main():
     # self-contained rows replayed after every abort: init, update, nmse, track
     abort_rows = [0, 10, 9, 8]
 
-    # rho at its reset value of 3.0: twice the reference norm passes and lowers
-    # nothing, four times it halves the step
+    # Rho at its reset value of 3.0. Iteration 2 at 4.5 E(1) passes against
+    # 2 rho E(1) and sets the reference, twice that passes and lowers nothing,
+    # four times it halves.
     reset_cfg = dict(cfg, rho=3 * RHO_ONE)
     case.run(PASS_UPDATE, 1, MEM_PLAY0, MEM_PLAY1, log2_n, reset_cfg, (base_i, base_q))
-    case.run(PASS_UPDATE, 2, MEM_PLAY1, MEM_PLAY0, log2_n, reset_cfg, (base_i, base_q))
+    case.run(PASS_UPDATE, 2, MEM_PLAY1, MEM_PLAY0, log2_n, reset_cfg,
+             scale_error(case, base_i, base_q, log2_n, math.sqrt(4.5)))
     case.run(PASS_UPDATE, 3, MEM_PLAY0, MEM_PLAY1, log2_n, reset_cfg,
-             scale_error(case, base_i, base_q, log2_n, math.sqrt(2)))
+             scale_error(case, base_i, base_q, log2_n, 3.0))
     case.run(PASS_UPDATE, 4, MEM_PLAY1, MEM_PLAY0, log2_n, reset_cfg,
-             scale_error(case, base_i, base_q, log2_n, 2.0))
+             scale_error(case, base_i, base_q, log2_n, math.sqrt(18)))
     case.run(PASS_UPDATE, 5, MEM_PLAY0, MEM_PLAY1, log2_n, reset_cfg,
-             scale_error(case, base_i, base_q, log2_n, 2.0))
+             scale_error(case, base_i, base_q, log2_n, math.sqrt(18)))
+
+    # iteration 2 against 2 rho E(1): nine times E(1) halves, the same norm again passes
+    case.run(PASS_UPDATE, 1, MEM_PLAY1, MEM_PLAY0, log2_n, reset_cfg, (base_i, base_q))
+    case.run(PASS_UPDATE, 2, MEM_PLAY0, MEM_PLAY1, log2_n, reset_cfg,
+             scale_error(case, base_i, base_q, log2_n, 3.0))
+    case.run(PASS_UPDATE, 3, MEM_PLAY1, MEM_PLAY0, log2_n, reset_cfg,
+             scale_error(case, base_i, base_q, log2_n, 3.0))
 
     # rho below 1.0: the rerun of a halving meets its own norm and fails
     low_cfg = dict(cfg, rho=3 * RHO_ONE // 4)
-    case.run(PASS_UPDATE, 1, MEM_PLAY1, MEM_PLAY0, log2_n, low_cfg, (base_i, base_q))
-    case.run(PASS_UPDATE, 2, MEM_PLAY0, MEM_PLAY1, log2_n, low_cfg, (base_i, base_q))
-    case.run(PASS_UPDATE, 3, MEM_PLAY1, MEM_PLAY0, log2_n, low_cfg, (base_i, base_q))
+    case.run(PASS_UPDATE, 1, MEM_PLAY0, MEM_PLAY1, log2_n, low_cfg, (base_i, base_q))
+    case.run(PASS_UPDATE, 2, MEM_PLAY1, MEM_PLAY0, log2_n, low_cfg, (base_i, base_q))
+    case.run(PASS_UPDATE, 3, MEM_PLAY0, MEM_PLAY1, log2_n, low_cfg, (base_i, base_q))
 
     # automatic step: first without measured gains, then with them, with the
     # step register at 0 and at 3/Jmax

@@ -15,7 +15,7 @@ from ozk_model import adapt, plant, waveform  # noqa: E402
 
 PA_GAIN = 1.6
 ITERATIONS = 5
-CASES = {"step_bound.txt": (1.9, 2.5), "diverge.txt": (1.5, 3.0, 5.0, 6.0)}
+CASES = {"step_bound.txt": (1.9, 2.5), "diverge.txt": (1.5, 3.0, 5.0)}
 
 
 def main():
