@@ -1217,7 +1217,7 @@ closed-loop NMSE, peak 20 dB below full      -40 dB          not reached, IDENTI
 scale (``identify_peak_backoff``)                            ERR_NORM (fails)
 correlator saturation count, both peak       0               0 with the peak at full scale
 tests
-steps 1.9 and 2.5 times 1/Jmax               model's         none; one rerun in iteration 2, as the
+steps 1.9 and 2.5 times 1/Jmax               model's         none; one rerun in iteration 4, as the
 (``identify_step_bound``)                    detections      model
 closed-loop NMSE, linear law, K = 6, L = 8  -40 dB          -56.0 dB, ACLR -63.4 dB
 at 40 dB ORx SNR (``identify_linear``)
@@ -1231,8 +1231,9 @@ LUT read back against the LUT generator     exact           768 of 768
 pairs from two selections, first job        none            none, flip at yd pair 0
 averaged OBS against the model's sum        exact           2,048 of 2,048, D = 94 and 95
 rollback with MARGIN = 0xFFFF               live set kept   kept, traffic unchanged
-divergence at 1.5, 3 and 5 times 1/Jmax     none, one       none; one rerun then commit or
-(``identify_diverge``)                      halving, abort  rollback; one rerun then ERR_DIVERGED
+divergence at 1.5, 3 and 5 times 1/Jmax     model's         none; one rerun in iteration 3 then
+(``identify_diverge``)                      detections      rollback; one rerun in iteration 2 then
+                                                            ERR_DIVERGED, as the model
 OBS with overrange in repetitions 1 and 2   exact           2,048 of 2,048 over repetitions 0, 3,
 (``identify_overrange``)                                    4 and 5, NMSE register within 0.01 dB
 blanked ORx and PA trip                     capture         both ERR_CAP_REJECTS, live set kept,
