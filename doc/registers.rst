@@ -272,7 +272,7 @@ Jobs
      - RESULT
      - RO
      - 0
-     - Error code of the last job (err_e), 0 on success.
+     - Error code of the last job that ended (err_e), 0 on success and while a job runs.
    * -
      -
      - 27:24
@@ -301,8 +301,9 @@ The start checks are listed in the sequencer description.
 ``JOB_STATUS.BUSY`` reads 1 from the first clock after an accepted ``JOB_CMD``
 write other than ABORT, so a read that follows the write directly already
 shows the job. It reads 0 again when the job has ended, at the time given with
-the ABORT bound in the interface specification. ``RESULT`` is cleared when a
-job starts and holds the code of the last job that ended. ``JOB_CLOCKS``
+the ABORT bound in the interface specification. ``RESULT`` reads 0 while
+``BUSY`` is set. From the clock ``BUSY`` reads 0 it holds the code of the job
+that ended, until the next job starts. ``JOB_CLOCKS``
 counts from the clock the command reaches the sequencer to the clock before
 the job interrupt is raised, and holds that length until the next job starts.
 

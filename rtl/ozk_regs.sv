@@ -487,7 +487,8 @@ module ozk_regs
   assign o_slope_wdata = i_pwdata[BIN_SLOPE_W-1:0];
 
   // A command reaches the sequencer one clock after its write, so BUSY also
-  // covers that clock to keep a poll right behind the write from reading idle.
+  // covers that clock to keep a poll right behind the write from reading idle
+  // or the result of the previous job.
   logic status_busy;
   assign status_busy = i_job_status.busy || (job_cmd_r.valid && job_cmd_r.job != JOB_ABORT);
 
@@ -506,7 +507,7 @@ module ozk_regs
           4'd0,
           i_job_status.iteration,
           3'd0,
-          i_job_status.result,
+          status_busy ? ERR_NONE : i_job_status.result,
           i_job_status.phase,
           2'd0,
           i_job_status.chain,

@@ -114,6 +114,13 @@ module ozk_seq_report
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_done || o_job_error |-> $past(
       i_ending
   ));
+
+  a_result_held_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_busy && !$past(
+      i_busy
+  ) |-> $stable(
+      o_job_status.result
+  ));
 `endif
 
 endmodule

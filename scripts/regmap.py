@@ -26,7 +26,7 @@ reg(G,0x024,"JOB_STATUS","State of the running job, or of the last one when idle
  (6,4,"JOB","RO","0","Job code."),
  (9,8,"CHAIN","RO","0","Chain."),
  (15,12,"PHASE","RO","0","Phase (phase_e)."),
- (20,16,"RESULT","RO","0","Error code of the last job (err_e), 0 on success."),
+ (20,16,"RESULT","RO","0","Error code of the last job that ended (err_e), 0 on success and while a job runs."),
  (27,24,"ITERATION","RO","0","ILC iteration in progress.")])
 reg(G,0x028,"JOB_CLOCKS","Clocks since the running job started, or the length of the last job.",[
  (31,0,"CLOCKS","RO","0","Clock count.")])
