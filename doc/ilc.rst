@@ -143,17 +143,41 @@ of the next one. NMSE is their ratio.
 Divergence
 ~~~~~~~~~~
 
-The engine keeps the error norm of the last completed update pass. From
-iteration 2 on, an update pass whose error norm E(k) exceeds
-``rho * E(k-1)`` has diverged. The comparison uses the two FP32 values and the
-exact product with rho, and equality is not divergence. On the first
-detection in an identification gamma and beta are both halved and the pass is
-run again from the intact u(k), so the halved step is the one that writes
-u(k+1). The halved steps stay in force for the rest of the identification. A
-second detection ends the pass with ``o_pass_fail`` and ``ERR_DIVERGED``, and
-the playback stays on u(k). An update pass with iteration 1 starts a new
-identification. It clears the halvings and the stored norm, and no check
-runs.
+The engine keeps a reference norm R. An update pass with iteration 1 starts
+a new identification. It clears the halvings, runs no check and sets R to
+twice its own error norm E(1). From iteration 2 on, an update pass whose
+error norm E(k) exceeds ``rho * R`` has diverged. The comparison uses the two
+FP32 values and the exact product with rho, and equality is not divergence.
+A pass of iteration 2 that has not diverged sets R to E(2), and a later one
+sets R to the smaller of R and E(k). R is thus the smallest error norm since
+iteration 2 or the last halving. E(1) is doubled because u(1) does not yet
+carry the ORx noise that the step feeds into every later u(k). When the
+distortion of the PA is below the averaged noise, a stable loop raises E(2)
+to ``(1 + (gamma * J)^2) * E(1)``, which stays below 5 E(1).
+
+On the first detection in an identification gamma and beta are both halved,
+R is set to the E(k) that tripped the check, and the pass is run again from
+the intact u(k), so the halved step is the one that writes u(k+1). The rerun
+meets the same E(k) and passes for any rho of 1.0 or more. The halved steps
+stay in force for the rest of the identification. A second detection ends the
+pass with ``o_pass_fail`` and ``ERR_DIVERGED``, and the playback stays on
+u(k). After an abort has cleared R, the next update pass runs no check. It
+sets R to 2 E(1) in iteration 1 and to E(k) in a later iteration.
+
+The reset value of rho is 3.0. Once the error has settled at the ORx noise
+floor, its norm is about ``2 * sigma^2 / (2 - gamma * J)`` per sample, where
+sigma^2 is the averaged noise power in the error, and E(2) already holds at
+least ``(1 + (gamma * J)^2) * sigma^2``. The settled norm therefore stays
+below ``3 * E(2)`` for ``gamma * J`` up to about 1.85 at any SNR, L and N,
+while a step above 2/Jmax grows the norm by ``(gamma * J - 1)^2`` per
+iteration until it is flagged. The check has two limits:
+
+* When the distortion of the PA is below the averaged noise from the start,
+  a stable step with a larger ``gamma * J`` (above 0.92 of 2/Jmax) can be
+  flagged.
+* A step with ``gamma * J`` between 2 and about 2.2 grows the norm by less
+  than rho from iteration 2 to iteration 5 and is not flagged with K = 5.
+  With K = 8 the bound is about 2.1.
 
 ``o_step_used`` reports the step that the last update or tracking pass
 applied, beta for the gain law and gamma otherwise. It changes when such a
@@ -197,7 +221,7 @@ A one-clock pulse on ``i_abort`` stops the playback and any pass, whatever
 its state. The stopped pass raises neither ``o_pass_done`` nor
 ``o_pass_fail``, moves no playback buffer, and leaves the norms,
 ``o_step_used`` and ``o_pass_err`` unchanged. The abort also clears the
-halvings and the stored error norm, so the next update pass runs no
+halvings and the reference norm R, so the next update pass runs no
 divergence check, and it drops a division of the automatic step in progress.
 An abort wins over a start on the same clock.
 
@@ -315,7 +339,7 @@ ozk_recip              reciprocal, seed table and Newton step     4
 ozk_ilc_clip           magnitude clip for one sample              9
 ozk_ilc_writer         4 pairs into a word, 2-word write queue
 ozk_norm_acc           sum of squares and FP32 conversion         8
-ozk_ilc_diverge        divergence comparison                      4
+ozk_ilc_diverge        divergence and reference comparisons       4
 ozk_ilc_step           automatic step, sum and 27-bit division    30
 =====================  =========================================  =======
 

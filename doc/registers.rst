@@ -382,7 +382,7 @@ Identification and tracking settings
      - 15:0
      - RHO
      - RW
-     - 0x1000
+     - 0x3000
      - Divergence factor rho, unsigned Q4.12 (1.0 is 0x1000).
    * - 0x003C
      - ILC_INIT_GAIN

@@ -367,32 +367,44 @@ module ozk_ilc_pass
 
   assign stream_done = state_r == STATE_STREAM && law_done_r && error_done_r && ref_done_r && writer_idle;
 
-  // divergence check against the last completed update pass
-  logic prev_valid_r;
-  logic prev_zero_r;
-  logic [MSB_W-1:0] prev_msb_r;
-  logic [MANT_W-1:0] prev_mant_r;
+  // divergence check against the reference norm
+  logic reference_valid_r;
+  logic reference_zero_r;
+  logic [MSB_W-1:0] reference_msb_r;
+  logic [MANT_W-1:0] reference_mant_r;
   logic check_valid;
   logic diverged;
+  logic lower;
   logic checked;
+  logic keep_reference;
+  logic reference_doubled;
 
   ozk_ilc_diverge u_diverge (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (stop),
-      .i_start     (stream_done && checked),
-      .i_rho       (rho_r),
-      .i_error_zero(error_zero),
-      .i_error_msb (error_msb),
-      .i_error_mant(error_mant),
-      .i_prev_zero (prev_zero_r),
-      .i_prev_msb  (prev_msb_r),
-      .i_prev_mant (prev_mant_r),
-      .o_valid     (check_valid),
-      .o_diverged  (diverged)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_flush         (stop),
+      .i_start         (stream_done && checked),
+      .i_rho           (rho_r),
+      .i_error_zero    (error_zero),
+      .i_error_msb     (error_msb),
+      .i_error_mant    (error_mant),
+      .i_reference_zero(reference_zero_r),
+      .i_reference_msb (reference_msb_r),
+      .i_reference_mant(reference_mant_r),
+      .o_valid         (check_valid),
+      .o_diverged      (diverged),
+      .o_lower         (lower)
   );
 
-  assign checked = kind_r == PASS_UPDATE && iteration_r >= ILC_ITER_W'(FIRST_CHECKED_ITERATION) && prev_valid_r;
+  assign checked = kind_r == PASS_UPDATE && iteration_r >= ILC_ITER_W'(FIRST_CHECKED_ITERATION) && reference_valid_r;
+
+  // smallest norm since iteration 2, or the norm that tripped a halving
+  assign keep_reference = kind_r == PASS_UPDATE
+      && (!checked || diverged || lower || iteration_r == ILC_ITER_W'(FIRST_CHECKED_ITERATION));
+
+  // E(1) is stored doubled because u(1) holds none of the ORx noise that the
+  // step feeds into u(2), so a stable loop can raise E(2) to almost 5 * E(1)
+  assign reference_doubled = iteration_r < ILC_ITER_W'(FIRST_CHECKED_ITERATION);
 
   // sequence
   logic ending;
@@ -404,7 +416,7 @@ module ozk_ilc_pass
     if (!i_rst_n) begin
       state_r <= STATE_IDLE;
       halvings_r <= '0;
-      prev_valid_r <= 1'b0;
+      reference_valid_r <= 1'b0;
       drain_fail_r <= 1'b0;
       o_done <= 1'b0;
       o_fail <= 1'b0;
@@ -423,8 +435,8 @@ module ozk_ilc_pass
           if (i_start) begin
             state_r <= STATE_PREP;
             if (i_kind == PASS_UPDATE && i_iteration < ILC_ITER_W'(FIRST_CHECKED_ITERATION)) begin
-              halvings_r   <= '0;
-              prev_valid_r <= 1'b0;
+              halvings_r <= '0;
+              reference_valid_r <= 1'b0;
             end
           end
         end
@@ -456,7 +468,7 @@ module ozk_ilc_pass
               o_done  <= 1'b1;
               if (kind_r == PASS_UPDATE) begin
                 o_switch <= 1'b1;
-                prev_valid_r <= 1'b1;
+                reference_valid_r <= 1'b1;
               end
             end
           end
@@ -489,7 +501,7 @@ module ozk_ilc_pass
       if (i_abort) begin
         state_r <= holding ? STATE_DRAIN : STATE_IDLE;
         halvings_r <= '0;
-        prev_valid_r <= 1'b0;
+        reference_valid_r <= 1'b0;
         drain_fail_r <= 1'b0;
         o_fail <= 1'b0;
       end
@@ -497,10 +509,10 @@ module ozk_ilc_pass
   end
 
   always_ff @(posedge i_clk) begin
-    if (ending && kind_r == PASS_UPDATE) begin
-      prev_zero_r <= error_zero;
-      prev_msb_r  <= error_msb;
-      prev_mant_r <= error_mant;
+    if (ending && keep_reference) begin
+      reference_zero_r <= error_zero;
+      reference_msb_r  <= error_msb + MSB_W'(reference_doubled);
+      reference_mant_r <= error_mant;
     end
   end
 
