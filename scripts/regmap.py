@@ -26,7 +26,7 @@ reg(G,0x024,"JOB_STATUS","State of the running job, or of the last one when idle
  (6,4,"JOB","RO","0","Job code."),
  (9,8,"CHAIN","RO","0","Chain."),
  (15,12,"PHASE","RO","0","Phase (phase_e)."),
- (20,16,"RESULT","RO","0","Error code of the last job (err_e), 0 on success."),
+ (20,16,"RESULT","RO","0","Error code of the last job that ended (err_e), 0 on success and while a job runs."),
  (27,24,"ITERATION","RO","0","ILC iteration in progress.")])
 reg(G,0x028,"JOB_CLOCKS","Clocks since the running job started, or the length of the last job.",[
  (31,0,"CLOCKS","RO","0","Clock count.")])
@@ -40,7 +40,7 @@ reg(G,0x030,"ILC_CTRL","ILC control, latched at job start.",[
 reg(G,0x034,"ILC_STEP","Learning step of the instantaneous-gain law.",[
  (15,0,"STEP","RW","0x2000","Step beta of the instantaneous-gain law, unsigned Q3.13 (1.0 is 0x2000). The linear-law step gamma is the chain's CH_ALIGN_STEP.")])
 reg(G,0x038,"ILC_RHO","Divergence factor.",[
- (15,0,"RHO","RW","0x1000","Divergence factor rho, unsigned Q4.12 (1.0 is 0x1000).")])
+ (15,0,"RHO","RW","0x3000","Divergence factor rho, unsigned Q4.12 (1.0 is 0x1000).")])
 reg(G,0x03C,"ILC_INIT_GAIN","Initial input scale.",[
  (15,0,"INIT_GAIN","RW","0x2000","1/gavg for u1 = yd/gavg, unsigned Q3.13 (1.0 is 0x2000).")])
 reg(G,0x040,"ILC_AMP_THRESHOLD","Amplitude threshold of the gain law and of the loop gain extremes.",[
