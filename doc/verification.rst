@@ -74,11 +74,15 @@ linear_update        ``u + gamma e``
 gain_update          ``u + beta e u / y``, and ``u + gamma e`` where ``|y|`` is below
                      the amplitude threshold
 run_ilc              ``|u|`` is clipped to the PA maximum input after every update.
-                     From iteration 2 an error norm above ``rho`` times the previous
-                     one halves the step of the active law (``beta`` for the gain law)
-                     and the update is redone from ``u_k``. A second detection
-                     aborts. With automatic step, ``gamma = 2/(Jmin + Jmax)`` is set
-                     from the first measurement, before its update.
+                     The reference norm is twice E(1), then E(2), then the smallest
+                     norm since. From iteration 2 an error norm above ``rho`` times
+                     the reference halves the step of the active law (``beta`` for
+                     the gain law), becomes the reference, and the update is redone
+                     from ``u_k``. A second detection aborts, and so does the redone
+                     update when ``rho`` is below 1. ``rho`` defaults to its reset
+                     value of 3.0.
+                     With automatic step, ``gamma = 2/(Jmin + Jmax)`` is set from the
+                     first measurement, before its update.
 gain_extremes        smallest and largest ``|y| / |u|`` where ``|yd|`` is at or above
                      the amplitude threshold
 coherent_average     mean over the repetitions
@@ -128,8 +132,9 @@ vectorized against clock-by-clock model   identical on 3,000 clocks with resets,
                                           re-arms and a moving limit
 bit-exact against double precision        -67.7 dB NMSE, 0.21% of pairs limited
 linear ILC on a memoryless PA             converges without detection for ``gamma`` up to
-                                          1.9/Jmax, flagged at 2.2/Jmax and 2.5/Jmax,
-                                          halved once at 3/Jmax, aborted at 5/Jmax
+                                          1.9/Jmax, flagged at 2.5/Jmax, halved once at
+                                          3/Jmax, aborted at 5/Jmax. 2.2/Jmax is not
+                                          flagged in 8 iterations (fails).
 averaging gain on noise, L = 1 to 64      within 0.13 dB of ``10 log10(L)``
 delay search over fractions 0 to 0.95     0.031 samples from the parabola alone, 0.0007
                                           after refinement, aligned in-band NMSE -67 dB
@@ -484,6 +489,16 @@ top_meet           Requests that meet an event on one clock, swept clock by cloc
                    chain they must be accepted without changing either register
                    or emptying a loaded bank, which a one-byte write of the same
                    value then empties.
+top_job_result     An APB load of a unity set on chain 0 with ``CAP_REJECT_LIMIT``
+                   at 0, N = 1,024 and L = 16. VERIFY runs with every ORx pair
+                   flagged overrange, and again on a new load with ``MARGIN``
+                   at 0xFFFF. ``JOB_STATUS`` is read back to back from the
+                   transfer behind the ``JOB_CMD`` write until 64 reads after
+                   ``BUSY`` falls. Every read with ``BUSY`` set must show
+                   ``RESULT`` at 0, PHASE_RESTORE must be seen, and every read
+                   after it must show ``ERR_CAP_REJECTS`` (one overrange
+                   rejection, logged in PHASE_BASELINE) or ``ERR_NOT_BETTER``
+                   (logged in PHASE_DECIDE, bypass live).
 top_plant          Traffic in bypass into the plant, with a thermal step and a
                    drift, ORx steering through ``CAP_CTRL``, a one-sample
                    slip, blanking and a valid gap. The plant log is replayed
@@ -497,11 +512,12 @@ which is 1 for the top-level tests and 5 for the identification tests. The
 sequencer, solver and bin fitter unit runs also start from random state on
 their own fixed seeds. ``+APB_TRACE`` prints every APB transfer. The
 Small-cell build runs ``top_bypass``, ``top_peak_limit``, ``top_regs``,
-``top_reset``, ``top_reset_random``, ``top_errors``, ``top_irq`` and
-``top_meet`` as ``top_small_bypass``, ``top_small_peak_limit``,
-``top_small_regs``, ``top_small_reset``, ``top_small_reset_random``,
-``top_small_errors``, ``top_small_irq`` and ``top_small_meet``, which are
-part of ``make test``. The identification tests are compiled out of it.
+``top_reset``, ``top_reset_random``, ``top_errors``, ``top_irq``,
+``top_job_result`` and ``top_meet`` as ``top_small_bypass``,
+``top_small_peak_limit``, ``top_small_regs``, ``top_small_reset``,
+``top_small_reset_random``, ``top_small_errors``, ``top_small_irq``,
+``top_small_job_result`` and ``top_small_meet``, which are part of ``make
+test``. The identification tests are compiled out of it.
 
 The register tests take their field table from the register description.
 ``dv/tb/top/ozk_tb_regs_table.py`` reads the field tables of the global and
@@ -823,7 +839,7 @@ ORx gain and phase         0.9, 30 degrees
 ORx SNR                    40 dB, 60 dB in the divergence test
 CAP_SETTLE                 256 clocks
 ILC_INIT_GAIN              1/1.0727, the PA's small-signal gain
-ILC_STEP (beta), ILC_RHO   0.75, 1.0
+ILC_STEP (beta)            0.75 (``ILC_RHO`` at its reset value)
 SOLVER_LOADING             1e-5
 SOLVER_NORM_LIMIT          64 (default) in the tests of the fit and the clock
                            count, 1024 in the others
@@ -849,9 +865,9 @@ multiple of Jmax, the largest ``|y|/|u|`` over samples at or above the
 amplitude threshold in iteration 1, which the case generator computes on
 the Python mirror of the plant (1.318 with memory, N = 2,048). The
 memoryless PA of the divergence test has Jmax = 1.6, its gain, so that
-5/Jmax fits the Q2.14 step register.
-Step, rho and initial gain are written as unsigned Q2.14 as the register
-map gives them.
+5/Jmax fits the Q3.13 step register.
+Step and initial gain are written as unsigned Q3.13 as the register map
+gives them.
 
 Tests
 ~~~~~
@@ -888,12 +904,25 @@ identify_rollback       IDENTIFY to a commit (L = 2, K = 6), then IDENTIFY with 
                         PHASE_DECIDE, leave bank 0 live and committed with its theta unchanged,
                         and leave one period of traffic output bit for bit as before.
 identify_diverge        Memoryless PA of gain 1.6, 60 dB SNR, N = 2,048, L = 4, K = 5, MARGIN of
-                        0 dB, three jobs with gamma = 1.5, 3 and 5 over Jmax. A rerun of the update pass
-                        shows as a PHASE_UPDATE lasting more than 3N/4 + 100 clocks in one
-                        iteration. 1.5/Jmax must run no rerun and 3/Jmax exactly one, both end
-                        without ERR_DIVERGED and with a candidate NMSE below -35 dB. 5/Jmax
-                        must end with ERR_DIVERGED logged and the live set and its theta
-                        unchanged.
+                        0 dB, three jobs with gamma = 1.5, 3 and 5 over Jmax. A rerun of the
+                        update pass shows as a PHASE_UPDATE lasting more than 3N/4 + 100 clocks
+                        in one iteration. The reruns and the iteration of the first must equal
+                        those of the model's ``run_ilc`` on the same PA (``diverge.txt``: none at
+                        1.5/Jmax, one in iteration 3 at 3/Jmax, one in iteration 2 at 5/Jmax).
+                        A job whose step after its halvings lies below 2/Jmax must end without
+                        ERR_DIVERGED and with a candidate NMSE below -35 dB. The job the model
+                        aborts (5/Jmax) must end with ERR_DIVERGED logged and the live set and
+                        its theta unchanged, and the others must log no ERR_DIVERGED.
+identify_diverge_floor  The PA with memory at 40 dB ORx SNR, N = 1,024 of the N = 2,048 signal,
+                        L = 16, K = 8, the linear law, ``ALIGN_FIXED`` and ``CH_ALIGN_STEP`` =
+                        0x2000 (gamma = 1.0, below 2/Jmax). ``ILC_RHO``, the other ``ILC_*``
+                        settings, the ``CAP_*`` and ``SOLVER_*`` settings, ``MARGIN``,
+                        ``PEAK_TOLERANCE`` and ``CH_PEAK_LIMIT`` are read and must hold the
+                        reset values of the register description, and are not written. Three IDENTIFY jobs in a row must each end with
+                        ERR_NONE or ERR_NOT_BETTER after PHASE_VERIFY, with no ERR_DIVERGED
+                        logged and no update pass rerun (a halving), counted as in
+                        ``identify_diverge``. ``small_diverge_floor`` runs the same test on the
+                        Small-cell build.
 identify_abort          A reference IDENTIFY (N = 2,048, L = 1, K = 4, MARGIN of 0 dB) records
                         the phases it passes through. ABORT is then written in each of them in turn. Each
                         job must end with ERR_ABORTED and JOB_ERROR, with bank 0 live and
@@ -981,7 +1010,7 @@ identify_peak_backoff   The same with the largest magnitude 20 dB below full sca
 identify_step_bound     The memoryless PA of ``identify_diverge`` with gamma = 1.9/Jmax and
                         2.5/Jmax. Neither may log ``ERR_DIVERGED``. The number of update reruns
                         and the iteration of the first must equal those of the model's
-                        ``run_ilc`` on the same PA (none at 1.9/Jmax, one in iteration 2 at
+                        ``run_ilc`` on the same PA (none at 1.9/Jmax, one in iteration 4 at
                         2.5/Jmax).
 identify_overrange      IDENTIFY with N = 2,048, L = 4, K = 1, aborted in PHASE_TRIAL. Overrange
                         is forced on lane 0 of pair 515 of repetition 1 and on lane 1 of the
@@ -1211,7 +1240,7 @@ Results
 ~~~~~~~
 
 The table gives the results of ``make test`` on the Macro build with the
-register formats of the register map (step and init gain Q3.13, rho Q4.12).
+register formats of the register map (step and init gain Q3.13).
 The closed-loop NMSE is measured at the PA output in traffic after the
 commit, against the desired signal at the plant's true delay.
 
@@ -1249,7 +1278,7 @@ closed-loop NMSE, peak 20 dB below full      -40 dB          not reached, IDENTI
 scale (``identify_peak_backoff``)                            ERR_NORM (fails)
 correlator saturation count, both peak       0               0 with the peak at full scale
 tests
-steps 1.9 and 2.5 times 1/Jmax               model's         none; one rerun in iteration 2, as the
+steps 1.9 and 2.5 times 1/Jmax               model's         none; one rerun in iteration 4, as the
 (``identify_step_bound``)                    detections      model
 closed-loop NMSE, linear law, K = 6, L = 8  -40 dB          -56.0 dB, ACLR -63.4 dB
 at 40 dB ORx SNR (``identify_linear``)
@@ -1263,8 +1292,9 @@ LUT read back against the LUT generator     exact           768 of 768
 pairs from two selections, first job        none            none, flip at yd pair 0
 averaged OBS against the model's sum        exact           2,048 of 2,048, D = 94 and 95
 rollback with MARGIN = 0xFFFF               live set kept   kept, traffic unchanged
-divergence at 1.5, 3 and 5 times 1/Jmax     none, one       none; one rerun then commit or
-(``identify_diverge``)                      halving, abort  rollback; one rerun then ERR_DIVERGED
+divergence at 1.5, 3 and 5 times 1/Jmax     model's         none; one rerun in iteration 3 then
+(``identify_diverge``)                      detections      rollback; one rerun in iteration 2 then
+                                                            ERR_DIVERGED, as the model
 OBS with overrange in repetitions 1 and 2   exact           2,048 of 2,048 over repetitions 0, 3,
 (``identify_overrange``)                                    4 and 5, NMSE register within 0.01 dB
 blanked ORx and PA trip                     capture         both ERR_CAP_REJECTS, live set kept,
@@ -1369,12 +1399,12 @@ PA gain, ORx SNR      Pass        Closed loop (dB)          Rounds (dB) and the 
 ====================  ==========  ========================  ====================================
 1, 60 dB              gamma e     -61.1, drift -30.9        -41.1, -50.9, -58.9, passes
 1, 60 dB              e           -61.1, drift -30.9        -45.4, -58.8, passes
-1, 40 dB              gamma e     -60.9, drift -30.9        -41.0, then -50.5 three times, fails
-1, 40 dB              e           -60.9, drift -30.9        -44.9, then -55.7 three times, fails
+1, 40 dB              gamma e     -61.0, drift -30.9        -41.0, then -50.4 three times, fails
+1, 40 dB              e           -61.0, drift -30.9        -44.9, then -55.7 three times, fails
 2, 60 dB              gamma e     -67.0, drift -30.9        -42.7, -53.9, -63.4, -67.9, passes
 2, 60 dB              e           -67.0, drift -30.9        -30.9 four times, fails
-2, 40 dB              gamma e     -66.9, drift -30.9        -42.6, then -53.2 three times, fails
-2, 40 dB              e           -66.9, drift -30.9        -30.9 four times, fails
+2, 40 dB              gamma e     -66.7, drift -30.9        -42.6, then -53.2 three times, fails
+2, 40 dB              e           -66.7, drift -30.9        -30.9 four times, fails
 ====================  ==========  ========================  ====================================
 
 ``identify_slip`` checks that the verification capture that fails on the
@@ -1479,9 +1509,11 @@ N = 1,024 under the gain law with ``CH_PEAK_LIMIT`` at 0x2000, L = 32 and
 N = 1,024, and L = 1 with N = 4,096 and 8,192. With ``CAP_REJECT_LIMIT`` = 3
 and L = 2 the ORx is blanked from the first PHASE_CAPTURE, and the job must
 end with ``ERR_CAP_REJECTS`` in that phase and four blanking rejections. Last,
-the PA gain is raised to 1.6 and the step set to 5/Jmax with five
-iterations, where the model's ``run_ilc`` aborts, and the job must end with
-``ERR_DIVERGED``. Every job must leave bank 0 live and committed.
+the PA gain is raised to 1.6 and the steps of ``diverge.txt`` that stay above
+2/Jmax after their halvings (5/Jmax) are run with five iterations. A job must
+end with ``ERR_DIVERGED`` where the model's ``run_ilc`` aborts and log no
+ERR_DIVERGED where it does not. Every job must leave bank 0 live and
+committed.
 
 ``small_abort`` sends ABORT to a second IDENTIFY after 80 slope writes of its
 fit. The bin fitter must see the abort after more than 64 and fewer than 128

@@ -123,6 +123,13 @@ module ozk_seq_report
       past_valid_r && (o_job_done || o_job_error) |-> $past(
       i_ending
   ));
+
+  a_result_held_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_busy && !$past(
+      i_busy
+  ) |-> $stable(
+      o_job_status.result
+  ));
 `endif
 
 endmodule

@@ -5,7 +5,7 @@ IDENTIFY_SCORED := linear gain bitexact selection average abort_armed
 IDENTIFY_DIR := $(BUILD)/identify_tb
 IDENTIFY_CASES := dv/tests/cases
 IDENTIFY_INPUTS := $(IDENTIFY_CASES)/identify_nr_1024.hex $(IDENTIFY_CASES)/identify_nr_2048.hex \
-  $(IDENTIFY_CASES)/identify_nr_8192.hex $(IDENTIFY_CASES)/identify_gains.txt
+  $(IDENTIFY_CASES)/identify_nr_8192.hex $(IDENTIFY_CASES)/identify_gains.txt $(IDENTIFY_CASES)/diverge.txt
 IDENTIFY_RUN_FLAGS := +verilator+seed+5 +verilator+rand+reset+2
 
 # $(1) test, $(2) cycle limit. A test in IDENTIFY_SCORED passes on its
@@ -28,6 +28,7 @@ $(eval $(call identify_rule,average,600000))
 $(eval $(call identify_rule,bitexact,400000))
 $(eval $(call identify_rule,clocks,1200000))
 $(eval $(call identify_rule,diverge,600000))
+$(eval $(call identify_rule,diverge_floor,1200000))
 $(eval $(call identify_rule,gain,600000))
 $(eval $(call identify_rule,linear,600000))
 $(eval $(call identify_rule,rollback,400000))

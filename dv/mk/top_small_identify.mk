@@ -25,7 +25,8 @@ $(eval $(call small_identify_rule,small_load,1100000))
 $(eval $(call small_identify_rule,small_phases,900000))
 $(eval $(call small_identify_rule,small_rollback,1500000))
 
-# $(1) test, $(2) cycle limit; passes on the testbench's own PASS line
+# $(1) test, $(2) cycle limit, $(3) harness test name if not $(1); passes on
+# the testbench's own PASS line
 define small_plain_rule
 TESTS += $(1)
 
@@ -33,7 +34,7 @@ TESTS += $(1)
 test-$(1): $(TOP_TB_SMALL) $(IDENTIFY_INPUTS)
 	@rm -rf $(SMALL_IDENTIFY_DIR)/$(1) && mkdir -p $(SMALL_IDENTIFY_DIR)/$(1)
 	@$(call coverage_clear,small,$(1))
-	cd $(SMALL_IDENTIFY_DIR)/$(1) && set -o pipefail && $(abspath $(TOP_TB_SMALL)) +TEST=$(1) +NAME=$(1) \
+	cd $(SMALL_IDENTIFY_DIR)/$(1) && set -o pipefail && $(abspath $(TOP_TB_SMALL)) +TEST=$(or $(3),$(1)) +NAME=$(1) \
 	  +CASES=$(abspath $(IDENTIFY_CASES)) +MAX_CYCLES=$(2) $(IDENTIFY_RUN_FLAGS) \
 	  $(call coverage_file,small,$(1),run) 2>&1 | tee sim.log
 	@grep -q '^PASS $(1):' $(SMALL_IDENTIFY_DIR)/$(1)/sim.log
@@ -45,3 +46,4 @@ $(eval $(call small_plain_rule,small_realign,800000))
 $(eval $(call small_plain_rule,small_ref_chain,400000))
 $(eval $(call small_plain_rule,small_slip_tone,300000))
 test-small_slip_tone: $(IDENTIFY_CASES)/corner_tones_4096.hex $(IDENTIFY_CASES)/corner_tones.txt
+$(eval $(call small_plain_rule,small_diverge_floor,1200000,diverge_floor))
