@@ -137,17 +137,18 @@ flow-setup:
 	fi
 	@mkdir -p $(FLOW_DIR)
 
-# A black-box module has no LEF view, so the stock report cannot load the
-# netlist. Such a unit is timed by OpenSTA with syn/sta.tcl instead.
+# Every design is timed by OpenSTA with syn/sta.tcl after Yosys. The stock
+# report reads the SDC that the flow writes back out, which loses the
+# -subtract_pin_load of the reset tree, and it cannot load a black box,
+# which has no LEF view.
 STA ?= sta
-SYNTH_STA_ONLY := $(shell grep -qs '^export SYNTH_BLACKBOXES' $(SYNTH_CONFIG) && echo 1)
 flow_var = $$($(FLOW_MAKE) -s --no-print-directory print-$(1) | sed -n 's/^$(1): //p')
 
 # Every synthesized design leaves a timing model of itself in MODEL_DIR. A
 # design whose config lists MODEL_UNITS reads their models for its black boxes.
 MODEL_DIR := $(abspath $(FLOW_WORK))/models
 MODEL_UNITS := $(shell sed -n 's/^MODEL_UNITS *= *//p' $(SYNTH_CONFIG) 2>/dev/null)
-run_sta = env RESULTS_DIR=$$results REPORTS_DIR=$$reports DESIGN_NAME=$$design \
+run_sta = env OZK_RESET_IDEAL=1 RESULTS_DIR=$$results REPORTS_DIR=$$reports DESIGN_NAME=$$design \
   SYNTH_BLACKBOXES="$$boxes" WC_LIB_FILES="$$wc_libs" BC_LIB_FILES="$$bc_libs" \
   OZK_MODELS="$(MODEL_UNITS)" OZK_MODEL_DIR=$(MODEL_DIR) OZK_MODEL_NAME=$(SYNTH_DESIGN) \
   $(FLOW_LIMIT) $(STA) -exit -no_init syn/$(1)
@@ -157,31 +158,26 @@ flow_vars = results=$(call flow_var,RESULTS_DIR) && reports=$(call flow_var,REPO
   && test -n "$$results"
 flow_report = $(PYTHON) scripts/flow_report.py --stage synth --models $(MODEL_DIR) \
   --name $(SYNTH_DESIGN) --units "$(MODEL_UNITS)" $(FLOW_DIR)
-ifeq ($(SYNTH_STA_ONLY),1)
 synth_steps = $(FLOW_MAKE) $$results/1_2_yosys.v && $(call run_sta,sta.tcl)
-else
-synth_steps = $(FLOW_MAKE) synth-report
-endif
 
-# the reset is left untimed before placement, see syn/constraint.sdc
 synth: flow-setup
 	@for model in $(foreach unit,$(MODEL_UNITS),$(unit)_WC $(unit)_BC); do \
 	  test -f $(MODEL_DIR)/$$model.lib || { \
 	    echo "synth $(SYNTH_DESIGN): no timing model $$model in $(MODEL_DIR)"; exit 1; }; \
 	done
-	@set -o pipefail; export OZK_RESET_UNTIMED=1; \
+	@set -o pipefail; \
 	{ $(flow_vars) && $(FLOW_MAKE) clean_synth && $(synth_steps) \
 	  && mkdir -p $(MODEL_DIR) && $(call run_sta,model.tcl); } > $(FLOW_DIR)/synth.log 2>&1 \
 	  || { echo "synth $(SYNTH_DESIGN): flow failed, log $(FLOW_DIR)/synth.log"; exit 1; }
 	@$(flow_report)
 
-# Models a design already synthesized in FLOW_DIR, for instance once the
-# models it reads exist. A design timed by OpenSTA is timed again first.
+# Times again and models a design already synthesized in FLOW_DIR, with the
+# present constraint, for instance once the models it reads exist.
 synth-model: flow-setup
-	@set -o pipefail; export OZK_RESET_UNTIMED=1; \
+	@set -o pipefail; \
 	{ $(flow_vars) && test -f $$results/1_2_yosys.v && mkdir -p $(MODEL_DIR) \
-	  $(if $(SYNTH_STA_ONLY),&& $(call run_sta,sta.tcl)) \
-	  && $(call run_sta,model.tcl); } > $(FLOW_DIR)/model.log 2>&1 \
+	  && cp $(CURDIR)/syn/constraint.sdc $$results/1_2_yosys.sdc \
+	  && $(call run_sta,sta.tcl) && $(call run_sta,model.tcl); } > $(FLOW_DIR)/model.log 2>&1 \
 	  || { echo "synth-model $(SYNTH_DESIGN): failed, log $(FLOW_DIR)/model.log"; exit 1; }
 	@$(flow_report)
 

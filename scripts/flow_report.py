@@ -138,6 +138,12 @@ if args.stage == "synth":
     start, end = path_ends(table, report, "report_checks -path_delay max")
     line = (f"synth: {cells} cells, worst setup slack {worst:.1f} ps "
             f"(critical path {setup:.1f} ps at {args.slow_corner}, {start} to {end})")
+    reset = section(table, report, "worst reset path")
+    if re.search(r"^No paths found", reset, flags=re.M):
+        line += ", no reset path"
+    else:
+        slack = path_slack(table, report, "worst reset path", args.slow_corner)
+        line += f", reset path {slack:.1f} ps to {path_ends(table, report, 'worst reset path')[1]}"
     hold = 0.0
     if args.units.split():
         # a design timed against unit models also checks hold at the fast corner

@@ -34,8 +34,10 @@ proc write_port_model {name library path corner} {
       set cap [expr {[[get_nets $full] pin_capacitance [sta::cmd_scene] max] * 1e15}]
       lappend lines "direction : input;" "capacitance : [format %.4f $cap];"
       # an unloaded input reports a negative slack, so it gets no arc
+      # the reset arc leaves out the tree allowance, which the parent charges
+      set input_delay [expr {$full eq "i_rst_n" ? $::reset_max : $::input_max}]
       if {$cap > 0 && [string is double -strict $slack] && $slack < $period} {
-        set setup [expr {$period - $::input_max - $slack}]
+        set setup [expr {$period - $input_delay - $slack}]
         lappend lines "timing() { related_pin : \"i_clk\"; timing_type : setup_rising;" \
           "  [scalar rise_constraint $setup] [scalar fall_constraint $setup] }"
       }

@@ -20,6 +20,8 @@ report_worst_slack -max >> $report
 section "report_checks -path_delay max"
 report_checks -path_delay max -scenes WC -fields {slew cap input net fanout} -format full_clock_expanded \
   >> $report
+section "worst reset path"
+report_checks -path_delay max -scenes WC -from [get_ports i_rst_n] -format full_clock_expanded >> $report
 section "report_checks -path_delay min"
 report_checks -path_delay min -fields {slew cap input net fanout} -format full_clock_expanded \
   >> $report
