@@ -45,7 +45,7 @@ TESTS :=
 TEST_FIRST :=
 include $(sort $(wildcard dv/mk/*.mk))
 
-.PHONY: all lint lint-format test elab synth synth-model synth-units synth-macro pnr pnr-report flow-setup mutants model clean \
+.PHONY: all lint lint-format test elab synth synth-model synth-units synth-macro synth-small pnr pnr-report flow-setup mutants model clean \
   $(SHIPPED:%=lint-%) $(SHIPPED:%=elab-%)
 
 all: lint test elab
@@ -114,7 +114,8 @@ $(SHIPPED:%=elab-%): elab-%:
 # synthesis and layout in the stock flow, outside the repository
 SYNTH_DESIGN ?= actuator
 SYNTH_UNITS ?= actuator observation capture_mem ilc corr_lane corr_tile_shell corr_tile correlator \
-  solver lut_gen bank_mgr seq regs bin_fit
+  solver lut_gen bank_mgr seq regs bin_fit bin_slope actuator_small observation_small \
+  bank_mgr_small seq_small regs_small
 SYNTH_MIN_FREE_GB ?= 8
 FLOW_WORK ?= /tmp/ozk_flow
 SYNTH_CONFIG := syn/$(SYNTH_DESIGN)/config.mk
@@ -201,6 +202,19 @@ synth-macro:
 	  $(MAKE) --no-print-directory synth SYNTH_DESIGN=$$unit || status=1; \
 	done; \
 	$(MAKE) --no-print-directory synth SYNTH_DESIGN=macro || status=1; \
+	exit $$status
+
+# The Small-cell build is timed the same way. Its units are synthesized with
+# the Small-cell parameters, and the ILC engine, which has none, is shared
+# with the Macro build.
+SMALL_UNITS ?= observation_small actuator_small ilc bin_fit bin_slope bank_mgr_small seq_small \
+  regs_small
+synth-small:
+	@status=0; \
+	for unit in $(SMALL_UNITS); do \
+	  $(MAKE) --no-print-directory synth SYNTH_DESIGN=$$unit || status=1; \
+	done; \
+	$(MAKE) --no-print-directory synth SYNTH_DESIGN=small || status=1; \
 	exit $$status
 
 pnr: flow-setup
