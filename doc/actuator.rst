@@ -265,27 +265,30 @@ Timing
 
 Synthesis is run by ``make synth`` (``SYNTH_DESIGN`` defaults to
 ``actuator``), which runs the stock OpenROAD flow on ASAP7 with
-``syn/actuator/config.mk`` and ``syn/actuator/constraint.sdc`` in a work
-folder outside the repository and times the netlist at the slow corner (WC).
+``syn/actuator/config.mk`` and ``syn/constraint.sdc`` in a work folder
+outside the repository and times the netlist at the slow corner (WC).
 The constraint is a 3.255 ns clock with input and output delays of 20% of the
 period (maximum) and 50 ps (minimum) on every port. Synthesis is hierarchical
 and uses the flow's short mapping script, because a flat netlist of twelve
 branches (about 600,000 generic gates before mapping) does not map in
 reasonable time. A full-size run takes 30 to 50 minutes depending on the
-load of the machine, of which Yosys takes about 16. The flow's
-post-synthesis timing report takes most of the rest and peaks at about 5 GB
-of memory.
+load of the machine, of which Yosys takes about 16. The post-synthesis
+timing takes most of the rest and peaks at about 5 GB of memory.
 
 =========  ==============  ========  ================  ===========  ==============  ===============
 Branches   Mapping         Cells     Area (um^2)       Worst slack  Minimum period  Worst path
 =========  ==============  ========  ================  ===========  ==============  ===============
 12         short (area)    892,630   105,712           +1,628.9 ps  1,626.1 ps      ``i_peak_limit``
+1          short (area)    126,406   not measured      +1,622.4 ps  not measured    ``i_peak_limit``
 =========  ==============  ========  ================  ===========  ==============  ===============
 
 The figures are post-synthesis at the slow corner, before placement, and
 include the input delay. The worst path starts at the limit port and ends
 after the ``LIM^2`` multiply of stage 21, so every register-to-register stage
 closes with more than 1.6 ns to spare and placement wiring is not expected to
-break timing. A single-branch run has not been repeated on this RTL. The cells
+break timing. The 12-branch row was measured with the reset false-pathed and
+excludes the reset paths. The one-branch row is the Small-cell actuator
+(``SYNTH_DESIGN=actuator_small``) on the RTL of commit 4063f4d with the reset
+timed, and its worst reset path has +2,085.2 ps. The cells
 of each submodule are listed in the sign-off document under "Actuator". The
 actuator has not been placed or routed.

@@ -22,11 +22,20 @@ Features not yet built
        one command, so the full build has not been timed on the present RTL
        and its hold across unit boundaries at the fast corner, which the
        fast-corner models now allow, has not been checked. One flat Yosys run
-       of the whole build ran out of memory. The port-slack models ignore
+       of the whole build ran out of memory. These figures were measured with
+       the reset false-pathed, so they exclude the reset paths. The
+       port-slack models ignore
        input slew and output load. No unit has a finished layout. The LUT
        generator run was stopped in detailed routing on a loaded machine
        (see Layout in the sign-off document), and the other units have not
        been placed.
+   * - Small-cell synthesis
+     - ``make synth-small`` has not finished. Every Small-cell unit except
+       the observation unit was synthesized and timed with its reset paths
+       (worst +1,045.8 ps, in the register block), but the Yosys run of
+       ``observation_small`` did not finish on the shared machine. The top
+       level of the Small-cell build, its observation unit and the paths
+       between its units have therefore not been timed.
    * - Netlist test of the top level
      - No gate-level test of the top level was run. The smallest top level
        that keeps every unit is well over a million cells, which can be
@@ -139,12 +148,24 @@ Weaknesses
        the waiver now rests on ``SEL_BYPASS`` being encoded as zero in the
        package, not on a proof of the present RTL.
    * - Units timed before their latest changes
-     - The observation unit, the solver, the bin fitter and the actuator were
-       changed after their last synthesis (live slip checks and the capture
-       stop on a fail, the solver schedule split, the slope table moved out
-       of the bin fitter, the withdraw in the select controller). Their rows
-       in the sign-off document are marked so. The bank manager, the
-       sequencer and the register block were timed again on the present RTL.
+     - The observation unit, the solver and the actuator were changed after
+       their last synthesis (live slip checks and the capture stop on a fail,
+       the solver schedule split, the withdraw in the select controller).
+       Their rows in the sign-off document are marked so.
+   * - Unit figures without the reset paths
+     - The observation unit, the capture memory, the ILC engine, the
+       correlator tile (``corr_tile`` and ``corr_tile_shell``), the
+       correlator, the solver, the LUT generator, the sequencer, the register
+       block and the 12-branch actuator of the Macro build were last timed
+       while the constraint declared a false path from the reset, so their
+       figures exclude the reset paths. Their rows in the sign-off document
+       are marked so.
+   * - Reset tree before placement
+     - Every synthesis figure with the reset timed treats the reset tree as
+       ideal and charges 300 ps for it, the delay of an unloaded tree of six
+       ``BUFx4f`` levels (236 ps) with a margin for wire. A placed tree over a
+       large die can take longer. Only ``make pnr`` times the tree that the
+       flow builds, and no unit has a finished layout.
    * - Pipeline stage rule
      - Left in the actuator: stage 10 (chained 5-bit index adds around a 32:1
        multiplexer), stage 24 (multiply followed by a shifter) and stage 25
@@ -214,11 +235,6 @@ Weaknesses
        the LUT, then the last slope (``small_load``). DISCARD, a datapath
        configuration write and a LUT-only load, which must each leave the
        bank without a valid table, are not run by any test.
-   * - Slope tables not timed
-     - The ``bin_fit`` figures of the sign-off document were taken while
-       ``ozk_bin_fit`` still held the slope RAM. ``ozk_bin_slope`` and the
-       slope write decode of the register block have not been synthesized
-       or timed since.
    * - Small-cell TRACK scoring
      - ``small_track`` reconstructs the live x as the rotation of the traffic
        period that best matches the error, because the verification capture

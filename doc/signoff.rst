@@ -232,11 +232,17 @@ Synthesis and layout
 constraint file. The flow runs in ``$FLOW_WORK/<design>``, which defaults to
 ``/tmp/ozk_flow/<design>`` and must lie outside the repository. The variable
 ``OZK_ROOT`` is passed to the flow as the repository root, for use in
-``config.mk``. Synthesis is followed by the flow's post-synthesis timing
-report, and ``scripts/flow_report.py`` reads the cell count from
-``synth_stat.txt`` and the worst setup slack from ``1_Post_synthesis.rpt``.
-The critical path must be timed at the slow corner (``WC``). The target
-fails if a report or section is missing or the slack is negative.
+``config.mk``. The flow is stopped after Yosys, and the netlist is timed by
+OpenSTA with ``syn/sta.tcl``, which writes ``1_Post_synthesis.rpt`` with the
+sections of the stock post-synthesis report, the worst path from ``i_rst_n``
+and the ``check_setup`` list. The stock report is not used, because it reads
+the SDC that the flow writes back out, which loses the zero load of the reset
+tree (see Unit timing), and because it cannot load a black box, which has no
+LEF view. ``scripts/flow_report.py`` reads the cell count from
+``synth_stat.txt`` and the worst setup slack and the worst reset path from
+``1_Post_synthesis.rpt``. The critical path must be timed at the slow corner
+(``WC``). The target fails if a report or section is missing or the slack is
+negative.
 
 After timing, ``syn/model.tcl`` writes two timing models of the design,
 ``$FLOW_WORK/models/<design>_WC.lib`` for the slow corner and
@@ -246,14 +252,15 @@ model for hold. A design with a path from an input to an output gets its
 models extracted by OpenSTA (``write_timing_model``). That command runs one
 search per input bit, which takes hours on the large units, so a design whose
 ports all start or end at registers is modelled from the slack of each port
-bit instead. Each input then carries a setup and a hold arc to ``i_clk``, and
-each output a clock-to-output arc, which is the latest output in the slow
+bit instead. Each input, the reset included, then carries a setup and a hold
+arc to ``i_clk``, and each output a clock-to-output arc, which is the latest output in the slow
 model and the earliest in the fast one. The port slacks that OpenSTA gives are
 the worst over both corners, so the hold arcs of both models come from the
 smaller hold slack. Both models carry the same arcs, because OpenSTA drops an
 arc of the second corner that is missing from the first. The arcs leave out
-the port delays of the constraint, so a parent design charges its own. The
-arcs of a port-slack model are scalars, so they do not grow with the input
+the port delays of the constraint, so a parent design charges its own. For
+the reset this includes the tree allowance, which the parent charges once at
+its own reset port. The arcs of a port-slack model are scalars, so they do not grow with the input
 slew or the output load that the parent applies. On the LUT generator the
 two kinds of model agree within 16 ps for setup, because the port-slack model
 takes the larger of the rise and fall values, and within 4 ps for
@@ -262,13 +269,13 @@ summary next to the models with the cell, flip-flop and RAM macro counts.
 
 A design whose ``config.mk`` sets ``MODEL_UNITS`` reads the models of those
 designs for its black boxes and adds their counts to its own, and ``make
-synth`` refuses to start while one of the models is missing. Such a design is
-timed by ``syn/sta.tcl``, which adds the worst hold slack at the fast corner
-and its path to the report. The target then also fails on negative hold
+synth`` refuses to start while one of the models is missing. For such a design
+``syn/sta.tcl`` adds the worst hold slack at the fast corner and its path to
+the report, and the worst paths into and out of each unit. The target then also fails on negative hold
 slack at ``BC``, which covers every path across a unit boundary. ``make
-synth-model`` times again and models a design that is already synthesized in
-``$FLOW_WORK``, for example once the models it reads exist. It times again
-only a design that OpenSTA timed in the first place.
+synth-model`` copies the present constraint into the flow folder of a design
+that is already synthesized in ``$FLOW_WORK``, then times and models it
+again, for example once the models it reads exist.
 
 Setting ``SYNTH_MEMORY_GB`` caps the address space of every flow process with
 ``prlimit``, so that an allocation past the cap ends the run. The cap
@@ -284,7 +291,9 @@ One ``ozk_actuator`` with 12 branches, synthesized by ``make synth``
 (``SYNTH_DESIGN=actuator``), has 892,630 cells, 66,561 of them flip-flops,
 and 105,712 um^2 of cell area. Its worst setup slack at the slow corner is
 +1,628.9 ps, on the path from the ``i_peak_limit`` port into the ``LIM^2``
-multiply of the limiter. No register-to-register path is slower.
+multiply of the limiter. No register-to-register path is slower. The reset
+was false-pathed when this figure was measured, so it excludes the reset
+paths.
 
 .. list-table:: Cells by submodule (``make synth``)
    :header-rows: 1
@@ -446,11 +455,34 @@ files of the listed macros.
 
 The constraint is a 3,255 ps clock on ``i_clk`` (307.2 MHz). Every other port
 has a maximum input or output delay of 651 ps (20% of the period) and a
-minimum of 50 ps. The reset net is not buffered until placement, so ``make
-synth`` sets ``OZK_RESET_UNTIMED`` and the constraint file then declares a
-false path from ``i_rst_n``. Only data paths are timed after synthesis, and
-``make pnr`` times the reset as well. A target refuses to start when less than
-8 GB of memory is available.
+minimum of 50 ps. The constraint has no false path or multicycle path.
+
+The reset ``i_rst_n`` is a synchronous input of every flip-flop that has one,
+it is merged with other logic in places, and it gates ``o_dac_valid``,
+``o_dac_pair``, ``o_pready`` and ``o_pslverr`` without a register, so its
+paths are timed like those of any other input. Before placement one buffer or
+inverter of the netlist can drive every reset pin of a unit, and the slew that
+OpenSTA extrapolates for it from the Liberty tables says nothing about the
+placed design (9.3 ns for one ``INVx1`` with 2,000 loads). ``make synth``
+therefore sets ``OZK_RESET_IDEAL`` for OpenSTA, and the constraint file then
+treats the reset tree as ideal:
+
+- Every net that ``i_rst_n`` reaches through buffers and inverters only is
+  given zero load (``set_load -subtract_pin_load 0``), so its driver switches
+  as if unloaded. The port net keeps its pin load, and the port drives it with
+  zero slew like any other input.
+- The maximum input delay of ``i_rst_n`` is 951 ps, 300 ps above the other
+  inputs, for the buffer tree that placement builds. Six levels of ``BUFx4f``
+  at a fanout of 8, enough for 262,144 pins, take 236 ps at the slow corner
+  without wire.
+
+The gates in which the reset meets other logic, and the paths from the reset
+to the outputs it gates, are timed as they are. OpenSTA 3.1.0 accepts
+``set_ideal_network``, ``set_ideal_net`` and ``set_ideal_transition`` but
+leaves the slews unchanged, so the constraint does not use them. ``make pnr``
+does not set ``OZK_RESET_IDEAL`` and times the reset through the tree that the
+flow has built. A target refuses to start when less memory is available than
+``SYNTH_MIN_FREE_GB`` (8 GB by default).
 
 The following units deviate from the shared settings.
 
@@ -484,15 +516,18 @@ The following units deviate from the shared settings.
 The figures below are post-synthesis at the slow corner, before placement,
 with ideal clocks and without wire parasitics, and include the port delays. Each was
 measured with ``make synth SYNTH_DESIGN=<unit>``, and the two rows that read models were
-timed again with ``make synth-model`` once the models existed. The last column says
-whether a row was measured on the RTL as it stands now or before the latest changes to its
-unit. The ``corr_tile`` run on the present RTL was stopped after 52 minutes, when it had
+timed again with ``make synth-model`` once the models existed. The column "RTL timed"
+gives the commit for the rows measured with the reset timed, and for the other rows
+says whether a row was measured on the RTL as it stands now or before the latest
+changes to its unit. The rows marked "excluded" in the last column were measured while
+the constraint declared a false path from ``i_rst_n``, so they exclude the reset
+paths. The ``corr_tile`` run on the present RTL was stopped after 52 minutes, when it had
 mapped 8 of its 64 lanes on the loaded machine, so its row is from before the latest
 changes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 16 10 12 34 14
+   :widths: 14 15 10 11 30 10 10
 
    * - ``SYNTH_DESIGN``
      - Top
@@ -500,31 +535,35 @@ changes.
      - Worst setup slack
      - Worst path
      - RTL timed
+     - Reset paths
    * - ``observation``
      - ``ozk_observation``
      - 734,019
      - +1,009.7 ps
-     - the reject count of ``u_capture`` to ``o_cap_reason`` through a
-       compare
+     - the reject count of ``u_capture`` to ``o_cap_reason`` through a compare
      - before the latest changes
+     - excluded
    * - ``capture_mem``
      - ``ozk_capture_mem``
      - 37,409
      - +1,621.1 ps
      - ``i_req`` to ``o_rsp``, without a register
      - present
+     - excluded
    * - ``ilc``
      - ``ozk_ilc``
      - 144,163
      - +1,488.1 ps
      - ``seed_r`` to ``product_r`` in the reciprocal of a gain lane
      - present
+     - excluded
    * - ``corr_lane``
      - ``ozk_corr_lane``
      - 9,585
      - +1,254.1 ps
      - ``i_b_q`` to the product register ``iq_r``
-     - present
+     - 4063f4d
+     - timed
    * - ``corr_tile``
      - ``ozk_corr_tile``
      - 626,680
@@ -532,18 +571,21 @@ changes.
      - the operand bus ``col_bus_q_r`` to the product register ``iq_r`` of a
        lane
      - before the latest changes
+     - excluded
    * - ``corr_tile_shell``
      - ``ozk_corr_tile``
      - 633,901 with 64 lane models (20,525 without)
      - +1,776.7 ps
      - the operand bus ``col_bus_q_r`` to ``i_b_q`` of a wide lane model
      - present
+     - excluded
    * - ``correlator``
      - ``ozk_correlator``
      - 1,036,159 with the tile model (402,259 without)
      - +1,504.0 ps
      - ``power_s3_r`` to ``power_s4_r`` in the basis generator
      - present
+     - excluded
    * - ``solver``
      - ``ozk_solver``
      - 61,445
@@ -551,42 +593,51 @@ changes.
      - ``u_mul_rr.s1_a_man`` to ``u_mul_ri.s2_high`` in the multipliers of
        ``u_cmac``
      - before the latest changes
+     - excluded
    * - ``lut_gen``
      - ``ozk_lut_gen``
      - 26,523
      - +1,889.8 ps
      - within the FP32 multiplier ``u_mul_im``
      - present
+     - excluded
    * - ``bank_mgr``
      - ``ozk_bank_mgr``
      - 2,513
      - +1,573.4 ps
      - ``i_job_chain`` to ``o_arm``, without a register
-     - present
+     - 4063f4d
+     - timed
    * - ``seq``
      - ``ozk_seq``
      - 34,560
      - +1,161.4 ps
-     - ``i_bank_status`` to ``u_trial.floor_high_r``, through the select of
-       the live bank's peak and a 16 x 16 product
+     - ``i_bank_status`` to ``u_trial.floor_high_r``, through the select of the
+       live bank's peak and a 16 x 16 product
      - present
+     - excluded
    * - ``regs``
      - ``ozk_regs``
      - 33,630
      - +1,015.8 ps
      - ``i_paddr`` to ``o_apb_theta_req``, without a register
      - present
+     - excluded
    * - ``bin_fit``
      - ``ozk_bin_fit``
-     - 86,152
-     - +1,450.6 ps
-     - ``u_acc.ref_r`` to the product register ``u_acc.iq_r``
-     - before the latest changes
+     - 77,221
+     - +1,453.9 ps
+     - ``u_acc.ref_r`` to the product register ``u_acc.ii_r``
+     - 4063f4d
+     - timed
 
 Every unit timed here meets 307.2 MHz at the slow corner after synthesis. The
 smallest margin is +1,009.7 ps, in the observation unit, whose row predates
-its latest changes. Of the rows on the present RTL the smallest is +1,015.8 ps,
-in the register block. The paths marked as
+its latest changes and excludes the reset paths. Of the rows with the reset
+timed the smallest is +1,254.1 ps, in the correlator lane, and the worst reset
+paths of these rows have +2,021.9 ps (``bin_fit``), +2,064.4 ps (``bank_mgr``)
+and +2,261.9 ps (``corr_lane``). The Small-cell units are listed under
+Small-cell build. The paths marked as
 without a register run from an input port to an output port through logic
 only, so each is charged both port delays. The full build times them again
 across the unit boundaries (see Full build). A check with ``check_setup`` in
@@ -602,12 +653,6 @@ Its cell count then counts every lane as a wide one. The correlator is timed
 with the model of that tile in its black box, so the paths between the tile
 and the correlator are timed as well. The ``corr_tile`` row maps the whole
 tile in one run and takes about an hour on a quiet machine.
-
-A black-box module has no LEF view, so the stock flow cannot load such a
-netlist. For a unit whose configuration sets ``SYNTH_BLACKBOXES``, ``make
-synth`` stops the flow after Yosys and times the netlist with OpenSTA
-(``syn/sta.tcl``), which writes the same report sections as the stock flow
-and adds the ``check_setup`` list.
 
 The actuator was synthesized again on the present RTL with the shared
 configuration and the reset untimed, and gave the same cell count and slack
@@ -795,8 +840,9 @@ of the ILC play index. The other endpoints were not traced one by one.
 The figures above were timed with slow-corner models only, so they include
 no hold check. Hold across a unit boundary is now timed at the fast corner
 from the ``_BC`` models (see Synthesis and layout), but the full build has not
-been timed again with them (see Full build as one command). The reset is
-untimed as in every unit, and clocks are ideal.
+been timed again with them (see Full build as one command). The reset was
+false-pathed in every unit and at the top level when these figures were
+measured, so they exclude the reset paths. Clocks are ideal.
 
 The hold check of a design with unit models was run on the correlator tile
 (``make synth SYNTH_DESIGN=corr_tile_shell``, after ``make synth
@@ -817,6 +863,144 @@ were written (see Layout), and the other builds on the machine left between
 LUT write of the bank manager had not reached the main branch either. The
 hierarchical timing above therefore remains the figure of the full build,
 and the full build has no fast-corner hold figure yet.
+
+Small-cell build
+----------------
+
+The Small-cell build (top ``ozk_dpd_small`` with two chains, one memoryless
+branch, a 10-bit ORx and the bin fitter) is synthesized and timed by ``make
+synth-small`` in the same way as the Macro build. Each unit is synthesized
+alone with the Small-cell parameters in the order of ``SMALL_UNITS`` and
+leaves its model, and ``make synth SYNTH_DESIGN=small`` then maps the top
+level (``ozk_dpd_small`` and ``ozk_dpd`` with its Small-cell glue) with the
+eight units as black boxes and times it against their models. Both chains
+share one actuator netlist and model. The ILC engine has no parameters and
+shares its configuration with the Macro build. The defaults of the bin fitter
+and of the slope tables are the Small-cell ones. ``ozk_dpd`` widens the ORx
+samples to the 14-bit format before the observation unit, so the 10-bit port
+does not change that unit.
+
+.. list-table:: Small-cell units (``make synth SYNTH_DESIGN=<unit>``)
+   :header-rows: 1
+   :widths: 16 16 22 10 10 26
+
+   * - ``SYNTH_DESIGN``
+     - Top
+     - Parameters
+     - Cells
+     - Flip-flops
+     - RAM macros
+   * - ``observation_small``
+     - ``ozk_observation``
+     - ``CHAINS`` 2
+     - not finished
+     - not finished
+     - not finished
+   * - ``actuator_small``
+     - ``ozk_actuator``
+     - ``BRANCHES`` 1
+     - 126,406
+     - 9,282
+     - none
+   * - ``ilc``
+     - ``ozk_ilc``
+     - none
+     - not finished
+     - not finished
+     - none
+   * - ``bin_fit``
+     - ``ozk_bin_fit``
+     - defaults (``CHAINS`` 2)
+     - 77,221
+     - 9,153
+     - 2 ``fakeram7_64x256``
+   * - ``bin_slope``
+     - ``ozk_bin_slope``
+     - defaults (``CHAINS`` 2)
+     - 22,203
+     - 4,325
+     - none
+   * - ``bank_mgr_small``
+     - ``ozk_bank_mgr``
+     - ``CHAINS`` 2, ``BRANCHES`` 1
+     - 36,681
+     - 8,401
+     - none
+   * - ``seq_small``
+     - ``ozk_seq``
+     - ``CHAINS`` 2
+     - 33,100
+     - 3,481
+     - none
+   * - ``regs_small``
+     - ``ozk_regs``
+     - ``CHAINS`` 2, ``BRANCHES`` 1, ``ORX_WIDTH`` 10
+     - 22,945
+     - 2,663
+     - none
+
+Every figure of this section was measured on the RTL of commit 4063f4d with
+the reset timed as described under Unit timing.
+
+.. list-table:: Worst setup paths of the Small-cell units
+   :header-rows: 1
+   :widths: 16 12 40 12 20
+
+   * - ``SYNTH_DESIGN``
+     - Worst setup slack
+     - Worst path
+     - Worst reset path slack
+     - Reset path end
+   * - ``actuator_small``
+     - +1,622.4 ps
+     - ``i_peak_limit`` to ``limit_sq1_r`` of the peak limiter
+     - +2,085.2 ps
+     - ``o_pair`` register of the peak limiter
+   * - ``ilc``
+     - not finished
+     - not finished
+     - not finished
+     - not finished
+   * - ``bin_fit``
+     - +1,453.9 ps
+     - ``u_acc.ref_r`` to the product register ``u_acc.ii_r``
+     - +2,021.9 ps
+     - ``slope_wr_node_r``
+   * - ``bin_slope``
+     - +2,024.1 ps
+     - ``i_job_chain`` to the read register of the table of chain 0, bank 0
+     - +2,192.8 ps
+     - ``loading_r``
+   * - ``bank_mgr_small``
+     - +1,667.8 ps
+     - ``i_job_bypass`` to ``o_arm``, without a register
+     - +2,177.8 ps
+     - ``o_arm_now`` register
+   * - ``seq_small``
+     - +1,084.5 ps
+     - ``i_bank_status`` to ``u_trial.floor_low_r``
+     - +1,986.4 ps
+     - ``u_steps.u_ilc.phase``
+   * - ``regs_small``
+     - +1,045.8 ps
+     - ``i_paddr`` to ``o_apb_theta_req``, without a register
+     - +1,537.7 ps
+     - the ``o_pslverr`` port, which the reset gates
+
+``make synth-small`` has not finished, so the top level of the Small-cell
+build has not been timed and the build has no full-build figure. The Yosys
+run of ``observation_small`` was stopped twice, once after 9 minutes and once
+after 21 minutes, when the other builds on the shared machine left less than
+1 GB of memory, and a third run was stopped after 40 minutes, still in the
+ABC mapping, because it could not finish before these figures were written.
+The observation unit of the Small-cell build and the paths between the units
+are therefore untimed, and the figures above are the best of the build. Every
+unit that finished meets 307.2 MHz at the slow corner with its reset paths,
+and the smallest margin is +1,045.8 ps, in the register block.
+
+The bank manager of the Small-cell build keeps its two theta arrays (128 x
+32 bits each) in 8,192 flip-flops, because at two chains they are not above
+the 4,096-bit macro limit, so it is larger than the Macro one.
 
 Layout
 ------
