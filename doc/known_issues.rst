@@ -155,8 +155,8 @@ Weaknesses
    * - Unit figures without the reset paths
      - The observation unit, the capture memory, the ILC engine, the
        correlator tile (``corr_tile`` and ``corr_tile_shell``), the
-       correlator, the solver, the LUT generator, the sequencer, the register
-       block and the 12-branch actuator of the Macro build were last timed
+       correlator, the solver, the LUT generator, the sequencer and the
+       12-branch actuator of the Macro build were last timed
        while the constraint declared a false path from the reset, so their
        figures exclude the reset paths. Their rows in the sign-off document
        are marked so.
@@ -275,15 +275,14 @@ Weaknesses
        unused and never logged. A change applied on the strobe timeout and a
        saturated LUT entry are only counted, so the tests print these counts
        rather than check a log entry or an interrupt.
-   * - Register block not timed again
+   * - Full build before the register changes
      - The read multiplexer of each chain gained four words
        (``CH_LOOP_GAIN``, ``CH_NOISE_ENERGY``, ``CH_PEAK_BANK0`` and
-       ``CH_PEAK_BANK1``) after the last synthesis. The register block's
-       +975.4 ps and the full build's +718.4 ps were measured on the RTL
-       before them. The sequencer now drives the kept noise energies and
-       peaks out to the register block. Neither ``make synth
-       SYNTH_DESIGN=regs`` nor ``make synth SYNTH_DESIGN=seq`` has been run
-       since.
+       ``CH_PEAK_BANK1``), and the sequencer now drives the kept noise
+       energies and peaks out to the register block. The full build's
+       +718.4 ps was measured on the RTL before them. The register block
+       alone has been timed again since (+1,015.8 ps with its reset paths),
+       but the full build has not.
    * - Register meetings not tested
      - A job command meeting a timer visit, an APB and a job theta access, a
        counter clear meeting an event, and several log entries on one clock

@@ -621,8 +621,8 @@ changes.
      - 33,630
      - +1,015.8 ps
      - ``i_paddr`` to ``o_apb_theta_req``, without a register
-     - present
-     - excluded
+     - 4063f4d
+     - timed
    * - ``bin_fit``
      - ``ozk_bin_fit``
      - 77,221
@@ -634,9 +634,10 @@ changes.
 Every unit timed here meets 307.2 MHz at the slow corner after synthesis. The
 smallest margin is +1,009.7 ps, in the observation unit, whose row predates
 its latest changes and excludes the reset paths. Of the rows with the reset
-timed the smallest is +1,254.1 ps, in the correlator lane, and the worst reset
-paths of these rows have +2,021.9 ps (``bin_fit``), +2,064.4 ps (``bank_mgr``)
-and +2,261.9 ps (``corr_lane``). The Small-cell units are listed under
+timed the smallest is +1,015.8 ps, in the register block, and the worst reset
+paths of these rows have +1,595.8 ps (``regs``, to ``o_pslverr``, which the
+reset gates), +2,021.9 ps (``bin_fit``), +2,064.4 ps (``bank_mgr``) and
++2,261.9 ps (``corr_lane``). The Small-cell units are listed under
 Small-cell build. The paths marked as
 without a register run from an input port to an output port through logic
 only, so each is charged both port delays. The full build times them again
