@@ -155,8 +155,8 @@ Weaknesses
    * - Unit figures without the reset paths
      - The observation unit, the capture memory, the ILC engine, the
        correlator tile (``corr_tile`` and ``corr_tile_shell``), the
-       correlator, the solver, the LUT generator, the sequencer and the
-       12-branch actuator of the Macro build were last timed
+       correlator, the solver, the LUT generator and the 12-branch actuator
+       of the Macro build were last timed
        while the constraint declared a false path from the reset, so their
        figures exclude the reset paths. Their rows in the sign-off document
        are marked so.
@@ -281,8 +281,8 @@ Weaknesses
        ``CH_PEAK_BANK1``), and the sequencer now drives the kept noise
        energies and peaks out to the register block. The full build's
        +718.4 ps was measured on the RTL before them. The register block
-       alone has been timed again since (+1,015.8 ps with its reset paths),
-       but the full build has not.
+       and the sequencer alone have been timed again since (+1,015.8 ps and
+       +1,161.4 ps with their reset paths), but the full build has not.
    * - Register meetings not tested
      - A job command meeting a timer visit, an APB and a job theta access, a
        counter clear meeting an event, and several log entries on one clock

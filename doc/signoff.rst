@@ -612,10 +612,9 @@ changes.
      - ``ozk_seq``
      - 34,560
      - +1,161.4 ps
-     - ``i_bank_status`` to ``u_trial.floor_high_r``, through the select of the
-       live bank's peak and a 16 x 16 product
-     - present
-     - excluded
+     - ``i_bank_status`` to ``u_trial.floor_high_r``, through the select of the live bank's peak and a 16 x 16 product
+     - 4063f4d
+     - timed
    * - ``regs``
      - ``ozk_regs``
      - 33,630
@@ -636,7 +635,8 @@ smallest margin is +1,009.7 ps, in the observation unit, whose row predates
 its latest changes and excludes the reset paths. Of the rows with the reset
 timed the smallest is +1,015.8 ps, in the register block, and the worst reset
 paths of these rows have +1,595.8 ps (``regs``, to ``o_pslverr``, which the
-reset gates), +2,021.9 ps (``bin_fit``), +2,064.4 ps (``bank_mgr``) and
+reset gates), +1,987.1 ps (``seq``), +2,021.9 ps (``bin_fit``), +2,064.4 ps
+(``bank_mgr``) and
 +2,261.9 ps (``corr_lane``). The Small-cell units are listed under
 Small-cell build. The paths marked as
 without a register run from an input port to an output port through logic
