@@ -555,8 +555,8 @@ changes.
      - 144,163
      - +1,488.1 ps
      - ``seed_r`` to ``product_r`` in the reciprocal of a gain lane
-     - present
-     - excluded
+     - 4063f4d
+     - timed
    * - ``corr_lane``
      - ``ozk_corr_lane``
      - 9,585
@@ -599,8 +599,8 @@ changes.
      - 26,523
      - +1,889.8 ps
      - within the FP32 multiplier ``u_mul_im``
-     - present
-     - excluded
+     - 4063f4d
+     - timed
    * - ``bank_mgr``
      - ``ozk_bank_mgr``
      - 2,513
@@ -636,7 +636,7 @@ its latest changes and excludes the reset paths. Of the rows with the reset
 timed the smallest is +1,015.8 ps, in the register block, and the worst reset
 paths of these rows have +1,595.8 ps (``regs``, to ``o_pslverr``, which the
 reset gates), +1,987.1 ps (``seq``), +2,021.9 ps (``bin_fit``), +2,064.4 ps
-(``bank_mgr``) and
+(``bank_mgr``), +2,074.2 ps (``lut_gen``), +2,091.9 ps (``ilc``) and
 +2,261.9 ps (``corr_lane``). The Small-cell units are listed under
 Small-cell build. The paths marked as
 without a register run from an input port to an output port through logic
@@ -906,8 +906,8 @@ does not change that unit.
    * - ``ilc``
      - ``ozk_ilc``
      - none
-     - not finished
-     - not finished
+     - 144,163
+     - 13,667
      - none
    * - ``bin_fit``
      - ``ozk_bin_fit``
@@ -958,10 +958,10 @@ the reset timed as described under Unit timing.
      - +2,085.2 ps
      - ``o_pair`` register of the peak limiter
    * - ``ilc``
-     - not finished
-     - not finished
-     - not finished
-     - not finished
+     - +1,488.1 ps
+     - ``seed_r`` to ``product_r`` in the reciprocal of a gain lane
+     - +2,091.9 ps
+     - ``u_pass.u_diverge.valid_r``
    * - ``bin_fit``
      - +1,453.9 ps
      - ``u_acc.ref_r`` to the product register ``u_acc.ii_r``
