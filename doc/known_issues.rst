@@ -153,9 +153,9 @@ Weaknesses
        the solver schedule split, the withdraw in the select controller).
        Their rows in the sign-off document are marked so.
    * - Unit figures without the reset paths
-     - The observation unit, the capture memory, the correlator tile
-       (``corr_tile`` and ``corr_tile_shell``), the correlator, the solver
-       and the 12-branch actuator of the Macro build were last timed
+     - The observation unit, the correlator tile (``corr_tile`` and
+       ``corr_tile_shell``), the correlator, the solver and the 12-branch
+       actuator of the Macro build were last timed
        while the constraint declared a false path from the reset, so their
        figures exclude the reset paths. Their rows in the sign-off document
        are marked so.

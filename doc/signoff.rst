@@ -548,8 +548,8 @@ changes.
      - 37,409
      - +1,621.1 ps
      - ``i_req`` to ``o_rsp``, without a register
-     - present
-     - excluded
+     - 4063f4d
+     - timed
    * - ``ilc``
      - ``ozk_ilc``
      - 144,163
@@ -636,7 +636,8 @@ its latest changes and excludes the reset paths. Of the rows with the reset
 timed the smallest is +1,015.8 ps, in the register block, and the worst reset
 paths of these rows have +1,595.8 ps (``regs``, to ``o_pslverr``, which the
 reset gates), +1,987.1 ps (``seq``), +2,021.9 ps (``bin_fit``), +2,064.4 ps
-(``bank_mgr``), +2,074.2 ps (``lut_gen``), +2,091.9 ps (``ilc``) and
+(``bank_mgr``), +2,074.2 ps (``lut_gen``), +2,091.9 ps (``ilc``), +2,216.8 ps
+(``capture_mem``) and
 +2,261.9 ps (``corr_lane``). The Small-cell units are listed under
 Small-cell build. The paths marked as
 without a register run from an input port to an output port through logic
