@@ -148,14 +148,14 @@ Weaknesses
        the waiver now rests on ``SEL_BYPASS`` being encoded as zero in the
        package, not on a proof of the present RTL.
    * - Units timed before their latest changes
-     - The observation unit, the solver and the actuator were changed after
+     - The observation unit and the 12-branch actuator were changed after
        their last synthesis (live slip checks and the capture stop on a fail,
-       the solver schedule split, the withdraw in the select controller).
+       the withdraw in the select controller).
        Their rows in the sign-off document are marked so.
    * - Unit figures without the reset paths
      - The observation unit, the correlator tile (``corr_tile`` and
-       ``corr_tile_shell``), the correlator, the solver and the 12-branch
-       actuator of the Macro build were last timed
+       ``corr_tile_shell``), the correlator and the 12-branch actuator of the
+       Macro build were last timed
        while the constraint declared a false path from the reset, so their
        figures exclude the reset paths. Their rows in the sign-off document
        are marked so.

@@ -588,12 +588,11 @@ changes.
      - excluded
    * - ``solver``
      - ``ozk_solver``
-     - 61,445
-     - +1,724.1 ps
-     - ``u_mul_rr.s1_a_man`` to ``u_mul_ri.s2_high`` in the multipliers of
-       ``u_cmac``
-     - before the latest changes
-     - excluded
+     - 61,424
+     - +1,659.4 ps
+     - ``u_rsqrt.op_r`` to ``u_rsqrt.u_mul.s1_low`` in the reciprocal square root
+     - 4063f4d
+     - timed
    * - ``lut_gen``
      - ``ozk_lut_gen``
      - 26,523
@@ -637,7 +636,7 @@ timed the smallest is +1,015.8 ps, in the register block, and the worst reset
 paths of these rows have +1,595.8 ps (``regs``, to ``o_pslverr``, which the
 reset gates), +1,987.1 ps (``seq``), +2,021.9 ps (``bin_fit``), +2,064.4 ps
 (``bank_mgr``), +2,074.2 ps (``lut_gen``), +2,091.9 ps (``ilc``), +2,216.8 ps
-(``capture_mem``) and
+(``capture_mem``), +1,993.4 ps (``solver``) and
 +2,261.9 ps (``corr_lane``). The Small-cell units are listed under
 Small-cell build. The paths marked as
 without a register run from an input port to an output port through logic
