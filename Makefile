@@ -45,7 +45,7 @@ TESTS :=
 TEST_FIRST :=
 include $(sort $(wildcard dv/mk/*.mk))
 
-.PHONY: all lint lint-format test elab synth synth-model synth-units synth-macro pnr pnr-report flow-setup mutants model clean \
+.PHONY: all lint lint-format test elab synth synth-model synth-units synth-macro synth-small pnr pnr-report flow-setup mutants model clean \
   $(SHIPPED:%=lint-%) $(SHIPPED:%=elab-%)
 
 all: lint test elab
@@ -114,7 +114,8 @@ $(SHIPPED:%=elab-%): elab-%:
 # synthesis and layout in the stock flow, outside the repository
 SYNTH_DESIGN ?= actuator
 SYNTH_UNITS ?= actuator observation capture_mem ilc corr_lane corr_tile_shell corr_tile correlator \
-  solver lut_gen bank_mgr seq regs bin_fit
+  solver lut_gen bank_mgr seq regs bin_fit bin_slope actuator_small observation_small \
+  bank_mgr_small seq_small regs_small
 SYNTH_MIN_FREE_GB ?= 8
 FLOW_WORK ?= /tmp/ozk_flow
 SYNTH_CONFIG := syn/$(SYNTH_DESIGN)/config.mk
@@ -137,17 +138,18 @@ flow-setup:
 	fi
 	@mkdir -p $(FLOW_DIR)
 
-# A black-box module has no LEF view, so the stock report cannot load the
-# netlist. Such a unit is timed by OpenSTA with syn/sta.tcl instead.
+# Every design is timed by OpenSTA with syn/sta.tcl after Yosys. The stock
+# report reads the SDC that the flow writes back out, which loses the
+# -subtract_pin_load of the reset tree, and it cannot load a black box,
+# which has no LEF view.
 STA ?= sta
-SYNTH_STA_ONLY := $(shell grep -qs '^export SYNTH_BLACKBOXES' $(SYNTH_CONFIG) && echo 1)
 flow_var = $$($(FLOW_MAKE) -s --no-print-directory print-$(1) | sed -n 's/^$(1): //p')
 
 # Every synthesized design leaves a timing model of itself in MODEL_DIR. A
 # design whose config lists MODEL_UNITS reads their models for its black boxes.
 MODEL_DIR := $(abspath $(FLOW_WORK))/models
 MODEL_UNITS := $(shell sed -n 's/^MODEL_UNITS *= *//p' $(SYNTH_CONFIG) 2>/dev/null)
-run_sta = env RESULTS_DIR=$$results REPORTS_DIR=$$reports DESIGN_NAME=$$design \
+run_sta = env OZK_RESET_IDEAL=1 RESULTS_DIR=$$results REPORTS_DIR=$$reports DESIGN_NAME=$$design \
   SYNTH_BLACKBOXES="$$boxes" WC_LIB_FILES="$$wc_libs" BC_LIB_FILES="$$bc_libs" \
   OZK_MODELS="$(MODEL_UNITS)" OZK_MODEL_DIR=$(MODEL_DIR) OZK_MODEL_NAME=$(SYNTH_DESIGN) \
   $(FLOW_LIMIT) $(STA) -exit -no_init syn/$(1)
@@ -157,31 +159,26 @@ flow_vars = results=$(call flow_var,RESULTS_DIR) && reports=$(call flow_var,REPO
   && test -n "$$results"
 flow_report = $(PYTHON) scripts/flow_report.py --stage synth --models $(MODEL_DIR) \
   --name $(SYNTH_DESIGN) --units "$(MODEL_UNITS)" $(FLOW_DIR)
-ifeq ($(SYNTH_STA_ONLY),1)
 synth_steps = $(FLOW_MAKE) $$results/1_2_yosys.v && $(call run_sta,sta.tcl)
-else
-synth_steps = $(FLOW_MAKE) synth-report
-endif
 
-# the reset is left untimed before placement, see syn/constraint.sdc
 synth: flow-setup
 	@for model in $(foreach unit,$(MODEL_UNITS),$(unit)_WC $(unit)_BC); do \
 	  test -f $(MODEL_DIR)/$$model.lib || { \
 	    echo "synth $(SYNTH_DESIGN): no timing model $$model in $(MODEL_DIR)"; exit 1; }; \
 	done
-	@set -o pipefail; export OZK_RESET_UNTIMED=1; \
+	@set -o pipefail; \
 	{ $(flow_vars) && $(FLOW_MAKE) clean_synth && $(synth_steps) \
 	  && mkdir -p $(MODEL_DIR) && $(call run_sta,model.tcl); } > $(FLOW_DIR)/synth.log 2>&1 \
 	  || { echo "synth $(SYNTH_DESIGN): flow failed, log $(FLOW_DIR)/synth.log"; exit 1; }
 	@$(flow_report)
 
-# Models a design already synthesized in FLOW_DIR, for instance once the
-# models it reads exist. A design timed by OpenSTA is timed again first.
+# Times again and models a design already synthesized in FLOW_DIR, with the
+# present constraint, for instance once the models it reads exist.
 synth-model: flow-setup
-	@set -o pipefail; export OZK_RESET_UNTIMED=1; \
+	@set -o pipefail; \
 	{ $(flow_vars) && test -f $$results/1_2_yosys.v && mkdir -p $(MODEL_DIR) \
-	  $(if $(SYNTH_STA_ONLY),&& $(call run_sta,sta.tcl)) \
-	  && $(call run_sta,model.tcl); } > $(FLOW_DIR)/model.log 2>&1 \
+	  && cp $(CURDIR)/syn/constraint.sdc $$results/1_2_yosys.sdc \
+	  && $(call run_sta,sta.tcl) && $(call run_sta,model.tcl); } > $(FLOW_DIR)/model.log 2>&1 \
 	  || { echo "synth-model $(SYNTH_DESIGN): failed, log $(FLOW_DIR)/model.log"; exit 1; }
 	@$(flow_report)
 
@@ -205,6 +202,19 @@ synth-macro:
 	  $(MAKE) --no-print-directory synth SYNTH_DESIGN=$$unit || status=1; \
 	done; \
 	$(MAKE) --no-print-directory synth SYNTH_DESIGN=macro || status=1; \
+	exit $$status
+
+# The Small-cell build is timed the same way. Its units are synthesized with
+# the Small-cell parameters, and the ILC engine, which has none, is shared
+# with the Macro build.
+SMALL_UNITS ?= observation_small actuator_small ilc bin_fit bin_slope bank_mgr_small seq_small \
+  regs_small
+synth-small:
+	@status=0; \
+	for unit in $(SMALL_UNITS); do \
+	  $(MAKE) --no-print-directory synth SYNTH_DESIGN=$$unit || status=1; \
+	done; \
+	$(MAKE) --no-print-directory synth SYNTH_DESIGN=small || status=1; \
 	exit $$status
 
 pnr: flow-setup
