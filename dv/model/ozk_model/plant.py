@@ -104,6 +104,15 @@ class PowerAmplifier:
         return 10.0 ** (gain_db / 20.0) * np.exp(1j * np.deg2rad(phase_deg)) * z
 
 
+
+def amplifier(memory):
+    """The testbench PA, or the same PA without its memory taps."""
+    pa = PowerAmplifier()
+    if not memory:
+        pa.in_taps = np.array([1, 0, 0, 0], complex)
+        pa.out_taps = np.array([1, 0, 0, 0], complex)
+    return pa
+
 def fractional_taps(mu, half=FRAC_HALF):
     """Blackman-Harris windowed sinc at offsets -half+1 to half, unit DC gain."""
     t = np.arange(-half + 1, half + 1) - mu

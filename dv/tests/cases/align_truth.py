@@ -13,14 +13,6 @@ from ozk_model import plant, waveform  # noqa: E402
 STEP_ONE = 8192
 
 
-def amplifier(memory):
-    pa = plant.PowerAmplifier()
-    if not memory:
-        pa.in_taps = np.array([1, 0, 0, 0], complex)
-        pa.out_taps = np.array([1, 0, 0, 0], complex)
-    return pa
-
-
 def cross_spectrum(y, yd):
     return np.fft.fft(y) * np.conj(np.fft.fft(yd))
 
@@ -62,7 +54,7 @@ def main():
         yd = (i + 1j * q) / 32768.0
         init_gain = np.floor(STEP_ONE / small + 0.5) / STEP_ONE
         u = np.round(yd * init_gain * 32768.0) / 32768.0
-        y = amplifier(memory).process(np.concatenate([u, u]))[u.size:]
+        y = plant.amplifier(memory).process(np.concatenate([u, u]))[u.size:]
         cross = cross_spectrum(y, yd)
         tau = best_delay(cross)
         gain = correlation_at(cross, tau) / np.sum(np.abs(yd) ** 2)

@@ -40,18 +40,10 @@ def coeff_map():
     return entries
 
 
-def amplifier(memory):
-    pa = plant.PowerAmplifier()
-    if not memory:
-        pa.in_taps = np.array([1, 0, 0, 0], complex)
-        pa.out_taps = np.array([1, 0, 0, 0], complex)
-    return pa
-
-
 def gain_line(name, yd, memory):
-    gain = abs(amplifier(memory).small_signal_gain())
+    gain = abs(plant.amplifier(memory).small_signal_gain())
     u = yd / gain
-    response = amplifier(memory).process(np.concatenate([u, u]))[yd.size:]
+    response = plant.amplifier(memory).process(np.concatenate([u, u]))[yd.size:]
     j_min, j_max = adapt.gain_extremes(u, response, yd, AMP_THRESHOLD)
     return f"{name} {memory} {gain:.9f} {j_min:.9f} {j_max:.9f}"
 

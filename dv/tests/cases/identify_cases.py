@@ -33,17 +33,9 @@ def periodic_carrier(samples, seed):
     return x / np.sqrt(np.mean(np.abs(x) ** 2)) * 10 ** (RMS_DBFS / 20)
 
 
-def amplifier(memory):
-    pa = plant.PowerAmplifier()
-    if not memory:
-        pa.in_taps = np.array([1, 0, 0, 0], complex)
-        pa.out_taps = np.array([1, 0, 0, 0], complex)
-    return pa
-
-
 def steady_response(u, memory):
     # two periods through the PA, keep the second so the filters are in steady state
-    return amplifier(memory).process(np.concatenate([u, u]))[u.size:]
+    return plant.amplifier(memory).process(np.concatenate([u, u]))[u.size:]
 
 
 def main():
@@ -64,7 +56,7 @@ def main():
 
         # iteration 1 plays yd scaled by the inverse small-signal gain
         for memory in (1, 0):
-            gain = abs(amplifier(memory).small_signal_gain())
+            gain = abs(plant.amplifier(memory).small_signal_gain())
             u = yd / gain
             j_min, j_max = adapt.gain_extremes(u, steady_response(u, memory), yd, AMP_THRESHOLD)
             lines.append(f"{name} {memory} {gain:.9f} {j_min:.9f} {j_max:.9f}")
