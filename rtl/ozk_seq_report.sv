@@ -125,7 +125,7 @@ module ozk_seq_report
   ));
 
   a_result_held_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_busy && !$past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) past_valid_r && !i_busy && !$past(
       i_busy
   ) |-> $stable(
       o_job_status.result

@@ -58,7 +58,7 @@ def plant_truth(run):
             small = float(gain)
     init_gain = np.floor(8192 / small + 0.5) / 8192
     u = np.round(yd * init_gain * REF_FULL_SCALE) / REF_FULL_SCALE
-    pa = align_truth.amplifier(memory)
+    pa = plant.amplifier(memory)
     if "pa_saturation" in run.info:
         pa.saturation = run.value("pa_saturation", float)
     y = pa.process(np.concatenate([u, u]))[u.size:]
@@ -71,7 +71,7 @@ def carrier_delay(yd, linear, frac):
     """Delay of the ORx input behind yd on a periodic carrier: the memoryless PA
     at the initial drive, then the ORx fraction filter, from the plant model."""
     u = np.round(yd * REF_FULL_SCALE) / REF_FULL_SCALE
-    pa = align_truth.amplifier(False)
+    pa = plant.amplifier(False)
     if linear:
         pa.saturation = 1.0e6
         pa.pm_alpha = 0.0
