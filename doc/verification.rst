@@ -1247,46 +1247,46 @@ commit, against the desired signal at the plant's true delay.
 ==========================================  ==============  =========================================
 Figure                                      Target          Measured
 ==========================================  ==============  =========================================
-identification clocks, N = 8,192, K = 8,    800,000         740,307 (JOB_CLOCKS 740,306), committed,
+identification clocks, N = 8,192, K = 8,    800,000         736,118 (JOB_CLOCKS 736,117), committed,
 L = 16, alignment estimated                                 alignment estimated
 (``make test-identify_clocks``)
-estimated delay against the plant in the    0.005 samples   -0.0008, c 0.010 % (limit 0.2 %)
+estimated delay against the plant in the    0.005 samples   +0.0001, c 0.006 % (limit 0.2 %)
 same run
 estimated delay, fraction 0 to 0.95,         0.005 samples   0.0020 at 0.90, 0 of 20 over
 N = 2,048 (``identify_align_sweep``)
-estimated delay on a flat 100 MHz tone       0.005 samples   +0.0019, 0 of 144 over, 0.0007 rms
+estimated delay on a flat 100 MHz tone       0.005 samples   +0.0018, 0 of 144 over, 0.0007 rms
 carrier, 144 estimates
 (``identify_align_carrier``)
 delay 90 and 105 in a window of 90 to 105,   found,          both found,
 89 and 106 outside                           refused         89 and 106 refused with
                                                              ERR_OUT_OF_WINDOW and KNOWN cleared
-averaging gain on noise alone, L = 2 to 64   0.5 dB          -0.055 dB at worst (18.11 dB at L = 64)
+averaging gain on noise alone, L = 2 to 64   0.5 dB          -0.057 dB at worst (18.11 dB at L = 64)
 (``identify_noise_gain``)
 automatic step against the model's           Q4.12 and       1.00000 against 1.00007 and 1.00012
 2/(Jmin + Jmax) (``identify_auto_step``)     Q3.13 steps     against 1.00004, Jmin and Jmax at most
                                                              0.00012 from the model
-closed-loop NMSE, alignment estimated,       -40 dB          -53.2 dB at the plant's delay of 0.0859
-40 dB ORx SNR, L = 8                                         samples, ACLR -65.4 dB (-32.9 dB at
+closed-loop NMSE, alignment estimated,       -40 dB          -56.6 dB at the plant's delay of 0.0859
+40 dB ORx SNR, L = 8                                         samples, ACLR -66.8 dB (-32.4 dB at
 (``identify_align_loop40``)                                 zero fraction)
-closed-loop NMSE, alignment estimated,       +3 dB           -53.1 dB, 0.08 dB worse than its 40 dB
-20 dB ORx SNR, L = 64, against 40 dB                         run, ACLR -64.8 dB (-32.9 dB at zero
+closed-loop NMSE, alignment estimated,       +3 dB           -54.3 dB, 2.3 dB worse than its 40 dB
+20 dB ORx SNR, L = 64, against 40 dB                         run, ACLR -63.2 dB (-32.4 dB at zero
 (``identify_align_loop20``)                                 fraction)
-closed-loop NMSE, peak at full scale         -40 dB          -45.7 dB at the plant's delay of 0.0931
-(``identify_peak_full``)                                    samples, ACLR -51.9 dB (-31.7 dB at zero
+closed-loop NMSE, peak at full scale         -40 dB          -45.8 dB at the plant's delay of 0.0931
+(``identify_peak_full``)                                    samples, ACLR -51.4 dB (-31.7 dB at zero
                                                             fraction)
-closed-loop NMSE, peak 20 dB below full      -40 dB          not reached, IDENTIFY ends with
-scale (``identify_peak_backoff``)                            ERR_NORM (fails)
+closed-loop NMSE, peak 20 dB below full      -40 dB          -59.2 dB at the plant's delay of 0.0772
+scale (``identify_peak_backoff``)                            samples, ACLR -71.3 dB
 correlator saturation count, both peak       0               0 with the peak at full scale
 tests
 steps 1.9 and 2.5 times 1/Jmax               model's         none; one rerun in iteration 4, as the
 (``identify_step_bound``)                    detections      model
-closed-loop NMSE, linear law, K = 6, L = 8  -40 dB          -56.0 dB, ACLR -63.4 dB
+closed-loop NMSE, linear law, K = 6, L = 8  -40 dB          -57.7 dB, ACLR -67.1 dB
 at 40 dB ORx SNR (``identify_linear``)
-closed-loop NMSE, gain law, same settings   -40 dB          -56.3 dB, ACLR -63.8 dB
+closed-loop NMSE, gain law, same settings   -40 dB          -57.7 dB, ACLR -67.2 dB
 (``identify_gain``)
 candidate NMSE register against the model   0.1 dB          0.06 dB (linear), 0.05 dB (gain)
 baseline NMSE register against the model    0.1 dB          0.00 dB
-actuator NMSE after commit, top level       -60 dB          -61.3 dB, bit-exact
+actuator NMSE after commit, top level       -60 dB          -60.8 dB, bit-exact
 (``identify_bitexact``)
 LUT read back against the LUT generator     exact           768 of 768
 pairs from two selections, first job        none            none, flip at yd pair 0
