@@ -384,6 +384,28 @@ Weaknesses
        is flipped back at once. No top-level test places an ABORT on that
        clock. ``identify_abort_armed`` shows the withdraw itself, because
        its IDENTIFY puts out no pair of the candidate.
+   * - Tests that pass without their mend
+     - ``identify_align_carrier`` also passes on the RTL before the carried
+       rounding of the Farrow fine taps (worst +0.0034 samples against the
+       limit of 0.005), so only ``test-farrow_unit`` catches a return of
+       the old rounding. In ``identify_ref_chain`` the captures with valid
+       gaps, with SLOT_START and of MONITOR passed on the RTL before the
+       start-clock tap select, and only the captures with every pair valid
+       failed. The early slip of ``identify_slip_tone`` was rejected before
+       the largest-lag coherence rule as well. ``identify_diverge_floor``
+       fails under the earlier divergence rule only through its count of
+       halvings, on one ORx seed.
+   * - Divergence margins
+     - On the memory PA the sample-wise Jmax overstates the in-band gain,
+       and a step of 2.5/Jmax at N = 1,024 grows the error norm by about
+       1.23 times an iteration, which the rule does not flag within K = 5.
+       In the model of ``identify_diverge`` the abort of 5/Jmax rests on
+       E(4)/E(2) = 3.3 against rho = 3.0. A start with the PA distortion
+       below the averaged ORx noise and gamma J above about 1.85 can be
+       flagged although it converges.
+   * - Length of the power-on reset
+     - The top-level runs print a power-on reset of 8 clocks, while
+       ``i_rst_n`` is low for 9 clocks in them.
    * - Wall-clock guards seen as kills
      - ``scripts/mutants.py`` counts a run stopped by the ``timeout`` guard
        of a make target as a time-out only when make reports exit status
