@@ -92,15 +92,11 @@ Checks that fail or do not run
        450 s. With coverage built into every simulation, ``make test`` is
        expected to take 1,250 to 1,500 s, which puts CI near 45 minutes.
    * - ``make coverage``
-     - On the last full ``make test`` before landing, without the data of
-       ``observation_unit`` and ``observation_align``, which had not finished
-       when it was read, and of the ``identify_abort_armed`` and
-       ``small_slope`` runs, which failed there and pass after their fixes, the Macro build reached 97.4 % of its lines,
-       96.8 % of its branches and 84 of 85 cover points, and the Small-cell
-       build 96.0 %, 96.1 % and 58 of 82. ``small_abort_phases`` was a listed
-       known failure in that run and left no data. Its own run now hits 18 of
-       the 24 Small-cell points missed there. The other missed points are
-       listed in ``dv/coverage/known_misses.txt`` and in the next entry.
+     - On the last full ``make test`` before landing, the Macro build reached
+       97.5 % of its lines, 97.0 % of its branches and 84 of 85 cover points,
+       and the Small-cell build 96.7 %, 96.9 % and 78 of 82. The missed
+       points are listed in ``dv/coverage/known_misses.txt`` and in the next
+       entries.
    * - Observation testbench without coverage
      - The observation unit testbench (``observation_unit``,
        ``observation_budget``, ``observation_align``) is built without
@@ -116,9 +112,9 @@ Checks that fail or do not run
        by the model's estimate. The Small-cell build has no test that leaves
        every node of the bin fitter unfilled (``ERR_PIVOT``), verifies a
        candidate at reduced drive (``ERR_LOW_DRIVE``), places the delay on a
-       guard lag (``ERR_OUT_OF_WINDOW``), or forces ORx overrange, gaps or
-       slips in a capture. These Small-cell cases exist as Macro tests and
-       need Small-cell variants.
+       guard lag (``ERR_OUT_OF_WINDOW``), or drops ORx valid during a capture.
+       These Small-cell cases exist as Macro tests and need Small-cell
+       variants.
    * - Sequencer testbench cycle limit
      - The watchdog of ``test-seq_unit`` was raised from 400,000 to 2,000,000
        clocks when the ABORT sweep over every phase of IDENTIFY and TRACK was

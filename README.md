@@ -102,8 +102,8 @@ identification tests.
 | every other unit at 307.2 MHz, ASAP7 slow corner | no negative slack | with the reset paths timed (bank manager, register block, sequencer, ILC engine, LUT generator, capture memory, solver, correlator lane, bin fitter, RTL 4063f4d): +1,015.8 ps worst (register block); without them (observation unit, correlator tile and correlator): +1,009.7 ps worst (observation unit, timed before its latest changes) | `synth SYNTH_DESIGN=<unit>` |
 | Small-cell build at 307.2 MHz, ASAP7 slow corner | no negative slack | not timed: `synth-small` did not finish, because the Yosys run of its observation unit did not finish on the shared machine; its other seven units meet timing with the reset paths timed (RTL 4063f4d), worst +1,045.8 ps (register block) | `synth-small`, `synth SYNTH_DESIGN=<unit>` |
 | full Macro build at 307.2 MHz, ASAP7 slow corner | no negative slack | +718.4 ps after synthesis, timed hierarchically against unit models, 5,483,640 cells, 51 RAM macros, on the RTL before the registered LUT writes and the other changes since; excludes the reset paths | `synth-macro` |
-| line and branch coverage of the RTL, per build | 90 % of lines and of branches | Macro 97.4 % and 96.8 %, Small-cell 96.0 % and 96.1 %, on the full suite less four runs (doc/known_issues.rst) | `coverage` |
-| cover points of the test plan | every point hit | Macro 84 of 85 and Small-cell 58 of 82 on the same runs, which lack `small_abort_phases`. Its own run hits 18 of the 24 Small-cell points missed there, and the other 6 are listed as known misses | `coverage`, `test-small_abort_phases` |
+| line and branch coverage of the RTL, per build | 90 % of lines and of branches | Macro 97.5 % and 97.0 %, Small-cell 96.7 % and 96.9 %, on the full suite (the observation unit testbench is built without coverage, doc/known_issues.rst) | `coverage` |
+| cover points of the test plan | every point hit | Macro 84 of 85 and Small-cell 78 of 82 on the same runs, the rest listed as known misses | `coverage` |
 | LUT generator laid out at 307.2 MHz, ASAP7 slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | not finished: stopped in detailed routing on a loaded machine; after global routing +1,571.1 ps setup at WC, +18.0 ps hold at BC, reset paths timed | `pnr SYNTH_DESIGN=lut_gen` |
 | LUT generator netlist from x in Icarus | control outputs known after reset, every LUT entry bit-exact with the NumPy model | passes on the synthesized netlist of its layout | `netlist-lut_gen` |
 
