@@ -30,12 +30,10 @@ Features not yet built
        (see Layout in the sign-off document), and the other units have not
        been placed.
    * - Small-cell synthesis
-     - ``make synth-small`` has not finished. Every Small-cell unit except
-       the observation unit was synthesized and timed with its reset paths
-       (worst +1,045.8 ps, in the register block), but the Yosys run of
-       ``observation_small`` did not finish on the shared machine. The top
-       level of the Small-cell build, its observation unit and the paths
-       between its units have therefore not been timed.
+     - Every Small-cell unit was synthesized and timed with its reset paths
+       (worst +977.7 ps, in the observation unit), but the top level of the
+       Small-cell build, the last step of ``make synth-small``, has not been
+       timed, so the paths between its units are untimed.
    * - Netlist test of the top level
      - No gate-level test of the top level was run. The smallest top level
        that keeps every unit is well over a million cells, which can be

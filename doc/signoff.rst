@@ -1042,9 +1042,9 @@ does not change that unit.
    * - ``observation_small``
      - ``ozk_observation``
      - ``CHAINS`` 2
-     - not finished
-     - not finished
-     - not finished
+     - 737,172
+     - 49,731
+     - 20 ``fakeram7_256x256``, 24 ``fakeram7_256x32``
    * - ``actuator_small``
      - ``ozk_actuator``
      - ``BRANCHES`` 1
@@ -1100,6 +1100,12 @@ the reset timed as described under Unit timing.
      - Worst path
      - Worst reset path slack
      - Reset path end
+   * - ``observation_small``
+     - +977.7 ps
+     - ``o_reject_count`` register of the capture controller to the
+       ``o_cap_reason`` port
+     - +2,053.4 ps
+     - ``step_r`` of the gain estimate in the refinement
    * - ``actuator_small``
      - +1,622.4 ps
      - ``i_peak_limit`` to ``limit_sq1_r`` of the peak limiter
@@ -1136,16 +1142,14 @@ the reset timed as described under Unit timing.
      - +1,537.7 ps
      - the ``o_pslverr`` port, which the reset gates
 
-``make synth-small`` has not finished, so the top level of the Small-cell
-build has not been timed and the build has no full-build figure. The Yosys
-run of ``observation_small`` was stopped twice, once after 9 minutes and once
-after 21 minutes, when the other builds on the shared machine left less than
-1 GB of memory, and a third run was stopped after 40 minutes, still in the
-ABC mapping, because it could not finish before these figures were written.
-The observation unit of the Small-cell build and the paths between the units
-are therefore untimed, and the figures above are the best of the build. Every
-unit that finished meets 307.2 MHz at the slow corner with its reset paths,
-and the smallest margin is +1,045.8 ps, in the register block.
+The observation unit of the Small-cell build was synthesized on the RTL of
+this release (commit 65fae8c, with the start-clock tap select, the
+largest-lag coherence and the carried Farrow rounding), the other units on
+commit 4063f4d. Every unit meets 307.2 MHz at the slow corner with its reset
+paths, and the smallest margin is +977.7 ps, in the observation unit. The top
+level of the Small-cell build (``make synth SYNTH_DESIGN=small``, the last
+step of ``make synth-small``) has not been timed, so the paths between the
+units are untimed and the build has no full-build figure.
 
 The bank manager of the Small-cell build keeps its two theta arrays (128 x
 32 bits each) in 8,192 flip-flops, because at two chains they are not above
