@@ -83,12 +83,11 @@ Checks that fail or do not run
        about half a million gates. Layout of the full design is not expected
        to be feasible in the reference flow without reduced sizes.
    * - CI run time
-     - ``.ci/run`` took 36 minutes 26 seconds in a fresh clone on 8 cores
-       (``make test`` 950 s with 88 tests on 4 jobs, ``make mutants``
-       1,230 s with all 30 rows), against the half-hour aim. The rows of the
-       register block each rebuild the top-level harness and take about
-       450 s. With coverage built into every simulation, ``make test`` is
-       expected to take 1,250 to 1,500 s, which puts CI near 45 minutes.
+     - ``.ci/run`` took about 46 minutes in a fresh clone on 8 cores, while
+       one synthesis run shared the machine (``make test`` 1,932 s with 109
+       tests on 4 jobs, ``make mutants`` 429 s with all 30 rows), against
+       the half-hour aim. Most of ``make test`` is the cold build of the two
+       top-level harnesses and the identification runs that wait for it.
    * - ``make coverage``
      - On the last full ``make test`` before landing, the Macro build reached
        97.5 % of its lines, 97.0 % of its branches and 84 of 85 cover points,

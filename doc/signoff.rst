@@ -1143,7 +1143,7 @@ the reset timed as described under Unit timing.
      - the ``o_pslverr`` port, which the reset gates
 
 The observation unit of the Small-cell build was synthesized on the RTL of
-this release (commit 65fae8c, with the start-clock tap select, the
+this release (commit 57bc9ba, with the start-clock tap select, the
 largest-lag coherence and the carried Farrow rounding), the other units on
 commit 4063f4d. Every unit meets 307.2 MHz at the slow corner with its reset
 paths, and the smallest margin is +977.7 ps, in the observation unit. The top
