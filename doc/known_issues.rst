@@ -83,7 +83,7 @@ Checks that fail or do not run
        about half a million gates. Layout of the full design is not expected
        to be feasible in the reference flow without reduced sizes.
    * - CI run time
-     - ``.ci/run`` took about 46 minutes in a fresh clone on 8 cores, while
+     - ``.ci/run`` took about 40 minutes in a fresh clone on 8 cores, while
        one synthesis run shared the machine (``make test`` 1,932 s with 109
        tests on 4 jobs, ``make mutants`` 429 s with all 30 rows), against
        the half-hour aim. Most of ``make test`` is the cold build of the two
