@@ -10,5 +10,4 @@ include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
 # here as a black box timed by its model, as in the Macro build.
 export SYNTH_BLACKBOXES = ozk_actuator ozk_observation ozk_ilc ozk_bin_fit ozk_bin_slope \
   ozk_bank_mgr ozk_seq ozk_regs
-MODEL_UNITS = actuator_small observation_small ilc bin_fit bin_slope bank_mgr_small seq_small \
-  regs_small
+MODEL_UNITS = actuator_small observation_small ilc bin_fit bin_slope bank_mgr_small seq_small regs_small
