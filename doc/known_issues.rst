@@ -30,10 +30,11 @@ Features not yet built
        (see Layout in the sign-off document), and the other units have not
        been placed.
    * - Small-cell synthesis
-     - Every Small-cell unit was synthesized and timed with its reset paths
-       (worst +977.7 ps, in the observation unit), but the top level of the
-       Small-cell build, the last step of ``make synth-small``, has not been
-       timed, so the paths between its units are untimed.
+     - The Small-cell build is timed after synthesis only, against unit
+       models, and its units on two commits (the observation unit and the
+       top level on 57bc9ba, the other units on 4063f4d, before the
+       divergence, ``RESULT`` and reset changes of the ILC engine, register
+       block, sequencer and bin fitter).
    * - Netlist test of the top level
      - No gate-level test of the top level was run. The smallest top level
        that keeps every unit is well over a million cells, which can be

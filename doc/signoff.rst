@@ -1145,11 +1145,16 @@ the reset timed as described under Unit timing.
 The observation unit of the Small-cell build was synthesized on the RTL of
 this release (commit 57bc9ba, with the start-clock tap select, the
 largest-lag coherence and the carried Farrow rounding), the other units on
-commit 4063f4d. Every unit meets 307.2 MHz at the slow corner with its reset
-paths, and the smallest margin is +977.7 ps, in the observation unit. The top
-level of the Small-cell build (``make synth SYNTH_DESIGN=small``, the last
-step of ``make synth-small``) has not been timed, so the paths between the
-units are untimed and the build has no full-build figure.
+commit 4063f4d. ``make synth SYNTH_DESIGN=small`` then timed the top level
+against the eight unit models on 57bc9ba. With its units the build holds
+1,326,676 cells, 110,016 flip-flops and 46 RAM macros (20
+``fakeram7_256x256``, 24 ``fakeram7_256x32``, 2 ``fakeram7_64x256``). The
+worst path of the top level is +1,127.4 ps (``i_paddr[15]`` into the bank
+manager), its worst reset path +1,537.7 ps (to ``o_pslverr``) and its worst
+hold slack at the fast corner +35.9 ps (``play_index_r`` into the
+observation unit). The worst path of the whole build is therefore the
++977.7 ps of the observation unit, and every path meets 307.2 MHz at the
+slow corner after synthesis with its reset paths timed.
 
 The bank manager of the Small-cell build keeps its two theta arrays (128 x
 32 bits each) in 8,192 flip-flops, because at two chains they are not above
