@@ -1047,20 +1047,11 @@ def half_sample_case(sim, workdir, rng, frac, stepped, coherence=HALF_SAMPLE_COH
     first_estimate = search_model(sums, ref, first, lags)
     check(first_estimate is not None, "model search out of window")
     refined = refine_model(sums, ref, l_reps, first_estimate)
-    y = (sums[:SEARCH_SAMPLES, 0] >> 4) + 1j * (sums[:SEARCH_SAMPLES, 1] >> 4)
-    m = np.arange(SEARCH_SAMPLES)
-    searched = int(np.floor(first_estimate))
-    searched_pattern = tuple(abs(np.sum(y * np.conj(ref[(m - d) % n]))) ** 2
-                             for d in (searched - 1, searched, searched + 1))
+    searched, searched_pattern = search_pattern(sums, ref, first_estimate)
 
     again, _, _, again_clocks = stepped_stimulus(rng, n, delay, frac, gain, signal=signal, step=stepped)
 
-    both = Stimulus(clocks + again_clocks)
-    for name in STIMULUS_FIELDS:
-        getattr(both, name)[:clocks] = getattr(stim, name)
-        getattr(both, name)[clocks:] = getattr(again, name)
-    both.write(workdir / "stim.hex")
-    write_preload(workdir / "preload.hex", entries)
+    write_two_captures(workdir, stim, again, entries)
     run_sim(sim, workdir, "half_sample", {
         "log2_n": log2_n, "log2_l": log2_l, "mode": 1, "clocks": clocks, "cap_at": 5, "settle": settle,
         "watchdog": 100000, "limit": limit, "blank": 0, "coherence": coherence,
@@ -1285,20 +1276,11 @@ def live_pattern_case(sim, workdir, rng, stepped, plant=12.48, coherence=HALF_SA
     check(result is not None and result[0] == "done", f"model of the averaged capture: {result}")
     first_estimate = search_model(sums, ref, first, lags)
     check(first_estimate is not None, "model search out of window")
-    y = (sums[:SEARCH_SAMPLES, 0] >> 4) + 1j * (sums[:SEARCH_SAMPLES, 1] >> 4)
-    m = np.arange(SEARCH_SAMPLES)
-    searched = int(np.floor(first_estimate))
-    searched_pattern = tuple(abs(np.sum(y * np.conj(ref[(m - d) % n]))) ** 2
-                             for d in (searched - 1, searched, searched + 1))
+    searched, searched_pattern = search_pattern(sums, ref, first_estimate)
 
     live_clocks = (LIVE_LIMIT + 1) * (n // 2 + GAP_CLOCKS + 12) + 200
     live = live_stimulus(rng, live_clocks, plant + int(stepped))
-    both = Stimulus(clocks + live_clocks)
-    for name in STIMULUS_FIELDS:
-        getattr(both, name)[:clocks] = getattr(stim, name)
-        getattr(both, name)[clocks:] = getattr(live, name)
-    both.write(workdir / "stim.hex")
-    write_preload(workdir / "preload.hex", entries)
+    write_two_captures(workdir, stim, live, entries)
     live_at = 10
     run_sim(sim, workdir, "live_pattern", {
         "log2_n": log2_n, "log2_l": log2_l, "mode": 1, "clocks": clocks, "cap_at": 5, "settle": settle,
@@ -1406,13 +1388,34 @@ def test_noise_gain(sim, workdir, rng):
 ERR_OUT_OF_WINDOW = 7
 
 
-def search_model(sums, ref, first, lags):
-    """Peak of |c(d)|^2 over lags first - 1 to first + lags and the parabola through it."""
+def lag_powers(sums, ref, lags):
+    """|c(d)|^2 of the summed capture against REF at each lag d."""
     n = len(ref)
     y = (sums[:SEARCH_SAMPLES, 0] >> 4) + 1j * (sums[:SEARCH_SAMPLES, 1] >> 4)
     m = np.arange(SEARCH_SAMPLES)
+    return np.array([abs(np.sum(y * np.conj(ref[(m - d) % n]))) ** 2 for d in lags])
+
+
+def search_pattern(sums, ref, estimate):
+    """The searched lag and the powers at it and its two neighbours, as the search keeps them."""
+    searched = int(np.floor(estimate))
+    return searched, tuple(lag_powers(sums, ref, (searched - 1, searched, searched + 1)))
+
+
+def write_two_captures(workdir, first, second, entries):
+    """Writes the stimulus of two captures, one after the other, and the REF preload."""
+    both = Stimulus(first.clocks + second.clocks)
+    for name in STIMULUS_FIELDS:
+        getattr(both, name)[:first.clocks] = getattr(first, name)
+        getattr(both, name)[first.clocks:] = getattr(second, name)
+    both.write(workdir / "stim.hex")
+    write_preload(workdir / "preload.hex", entries)
+
+
+def search_model(sums, ref, first, lags):
+    """Peak of |c(d)|^2 over lags first - 1 to first + lags and the parabola through it."""
     candidates = np.arange(first - 1, first + lags + 1)
-    power = np.array([abs(np.sum(y * np.conj(ref[(m - d) % n]))) ** 2 for d in candidates])
+    power = lag_powers(sums, ref, candidates)
     peak = int(np.argmax(power))
     if peak in (0, len(candidates) - 1):
         return None
@@ -1803,18 +1806,10 @@ def identify_again_case(sim, workdir, rng, frac):
     check(result is not None and result[0] == "done", f"model of the first capture: {result}")
     first_estimate = search_model(sums, ref, first, lags)
     check(first_estimate is not None, "model search out of window")
-    y = (sums[:SEARCH_SAMPLES, 0] >> 4) + 1j * (sums[:SEARCH_SAMPLES, 1] >> 4)
-    m = np.arange(SEARCH_SAMPLES)
-    searched = int(np.floor(first_estimate))
-    pattern = [abs(np.sum(y * np.conj(ref[(m - d) % n]))) ** 2 for d in (searched - 1, searched, searched + 1)]
+    _, pattern = search_pattern(sums, ref, first_estimate)
 
     again, _, _, again_clocks = stepped_stimulus(rng, n, delay, frac, gain, signal=signal, step=False)
-    both = Stimulus(clocks + again_clocks)
-    for name in STIMULUS_FIELDS:
-        getattr(both, name)[:clocks] = getattr(stim, name)
-        getattr(both, name)[clocks:] = getattr(again, name)
-    both.write(workdir / "stim.hex")
-    write_preload(workdir / "preload.hex", entries)
+    write_two_captures(workdir, stim, again, entries)
     run_sim(sim, workdir, "identify_again", {
         "log2_n": log2_n, "log2_l": log2_l, "mode": 1, "clocks": clocks, "cap_at": 5, "settle": settle,
         "watchdog": 100000, "limit": limit, "blank": 0, "preload": len(entries), "align_at": 3,
