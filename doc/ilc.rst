@@ -143,41 +143,63 @@ of the next one. NMSE is their ratio.
 Divergence
 ~~~~~~~~~~
 
-The engine keeps a reference norm R. An update pass with iteration 1 starts
-a new identification. It clears the halvings, runs no check and sets R to
-twice its own error norm E(1). From iteration 2 on, an update pass whose
-error norm E(k) exceeds ``rho * R`` has diverged. The comparison uses the two
-FP32 values and the exact product with rho, and equality is not divergence.
-A pass of iteration 2 that has not diverged sets R to E(2), and a later one
-sets R to the smaller of R and E(k). R is thus the smallest error norm since
-iteration 2 or the last halving. E(1) is doubled because u(1) does not yet
-carry the ORx noise that the step feeds into every later u(k). When the
-distortion of the PA is below the averaged noise, a stable loop raises E(2)
-to ``(1 + (gamma * J)^2) * E(1)``, which stays below 5 E(1).
+Every update pass applies two checks, the step bound and the error check, and
+a pass that fails either has diverged. The linear law converges for a step
+with ``gamma * Jmax / init_gain`` below 2, where Jmax is the largest
+normalized loop gain of ``CH_LOOP_GAIN`` and the init gain scales the loop
+gain because c is measured on u(1) = init_gain * yd.
 
-On the first detection in an identification gamma and beta are both halved,
-R is set to the E(k) that tripped the check, and the pass is run again from
-the intact u(k), so the halved step is the one that writes u(k+1). The rerun
-meets the same E(k) and passes for any rho of 1.0 or more. The halved steps
-stay in force for the rest of the identification. A second detection ends the
-pass with ``o_pass_fail`` and ``ERR_DIVERGED``, and the playback stays on
-u(k). After an abort has cleared R, the next update pass runs no check. It
-sets R to 2 E(1) in iteration 1 and to E(k) in a later iteration.
+The step bound compares exact integers. With the linear law and a nonzero
+Jmax, the step has exceeded the bound when
 
-The reset value of rho is 3.0. Once the error has settled at the ORx noise
-floor, its norm is about ``2 * sigma^2 / (2 - gamma * J)`` per sample, where
-sigma^2 is the averaged noise power in the error, and E(2) already holds at
-least ``(1 + (gamma * J)^2) * sigma^2``. The settled norm therefore stays
-below ``3 * E(2)`` for ``gamma * J`` up to about 1.85 at any SNR, L and N,
-while a step above 2/Jmax grows the norm by ``(gamma * J - 1)^2`` per
-iteration until it is flagged. The check has two limits:
+``step * jmax > init_gain << 13``
 
-* When the distortion of the PA is below the averaged noise from the start,
-  a stable step with a larger ``gamma * J`` (above 0.92 of 2/Jmax) can be
-  flagged.
-* A step with ``gamma * J`` between 2 and about 2.2 grows the norm by less
-  than rho from iteration 2 to iteration 5 and is not flagged with K = 5.
-  With K = 8 the bound is about 2.1.
+with ``step`` the gamma of the pass (Q3.13), ``jmax`` in Q4.12 and
+``init_gain`` in Q3.13. The pass takes Jmax from ``i_loop_jmax``, the
+``CH_LOOP_GAIN.JMAX`` field of the job's chain, on its start clock. The
+alignment estimate of an identification writes that field before the first
+update pass, and with ``ILC_CTRL.ALIGN_FIXED`` set the field holds what the
+last estimate of the chain measured. A zero field (never measured) and the
+gain law leave the bound out. The bound applies from iteration 1.
+
+The error check keeps a reference norm R. An update pass with iteration 1
+starts a new identification. It clears the halvings, runs no error check and
+sets R to twice its own error norm E(1). From iteration 2 on, an update pass
+whose error norm E(k) exceeds ``rho * R`` has diverged. The comparison uses
+the two FP32 values and the exact product with rho, and equality is not
+divergence. A pass of iteration 2 that has not diverged sets R to E(2), and a
+later one sets R to the smaller of R and E(k). R is thus the smallest error
+norm since iteration 2 or the last halving. E(1) is doubled because u(1) does
+not yet carry the ORx noise that the step feeds into every later u(k). When
+the distortion of the PA is below the averaged noise, a stable loop raises
+E(2) to ``(1 + (gamma * J)^2) * E(1)``, which stays below 4 E(1) for
+``gamma * J`` up to 1.7.
+
+On the first detection in an identification, gamma and beta are both halved,
+R is set to the E(k) of the detecting pass, and the pass is run again from the
+intact u(k), so the halved step is the one that writes u(k+1). The rerun
+meets the same E(k), which passes the error check for any rho of 1.0 or
+more, and it applies the step bound again to the halved step. The halved
+steps stay in force for the rest of the identification. A second detection
+ends the pass with ``o_pass_fail`` and ``ERR_DIVERGED``, and the playback
+stays on u(k). A step above twice the bound is thus halved and then ends the
+identification in the same iteration. After an abort has cleared R, the next
+update pass runs no error check. It sets R to 2 E(1) in iteration 1 and to
+E(k) in a later iteration.
+
+The reset value of rho is 2.0, so a growing error is flagged at the latest
+in the iteration in which its norm has doubled over the smallest norm since
+iteration 2. Once the error has settled at the ORx noise floor, its norm is
+about ``2 * sigma^2 / (2 - gamma * J)`` per sample, where sigma^2 is the
+averaged noise power in the error, and E(2) already holds at least
+``(1 + (gamma * J)^2) * sigma^2``. The settled norm therefore stays below
+``2 * E(2)`` for ``gamma * J`` up to about 1.75 at any SNR, L and N. A stable
+step with a larger ``gamma * J`` whose loop starts below the noise can be
+halved once, and it converges after the halving. The step bound is exact
+only where ``CH_LOOP_GAIN`` and the init gain are those of the alignment in
+use. Without a measured Jmax, a step with ``gamma * J`` between 2 and about
+2.2 grows the norm so slowly that only the error check can flag it, once the
+norm has doubled.
 
 ``o_step_used`` reports the step that the last update or tracking pass
 applied, beta for the gain law and gamma otherwise. It changes when such a
@@ -314,6 +336,7 @@ o_halvings             out  2              halvings in this identification
 i_gain_extremes_valid  in   1              Jmin and Jmax valid, one clock
 i_jmin                 in   loop_gain_t    smallest normalized gain, Q4.12
 i_jmax                 in   loop_gain_t    largest normalized gain, Q4.12
+i_loop_jmax            in   loop_gain_t    ``CH_LOOP_GAIN.JMAX`` of the job's chain, Q4.12
 o_auto_step            out  16             automatic gamma, Q3.13
 o_auto_step_valid      out  1              pulse, new ``o_auto_step``
 =====================  ===  =============  ==========================================

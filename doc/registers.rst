@@ -385,7 +385,7 @@ Identification and tracking settings
      - 15:0
      - RHO
      - RW
-     - 0x3000
+     - 0x2000
      - Divergence factor rho, unsigned Q4.12 (1.0 is 0x1000).
    * - 0x003C
      - ILC_INIT_GAIN
@@ -1096,7 +1096,10 @@ estimate of the chain measured, the same words from which the automatic step
 ``2/(Jmin + Jmax)`` is divided. Every estimate that completes with at least
 one sample at or above ``ILC_AMP_THRESHOLD`` writes both fields, whether or
 not ``ILC_CTRL.AUTO_STEP`` is set. A failed estimate, or one that finds no
-such sample, leaves the register as it was.
+such sample, leaves the register as it was. The update passes of an
+identification with the linear law take ``JMAX`` for their step bound (ILC
+engine description, Divergence), so with ``ALIGN_FIXED`` set the bound uses
+the last estimate of the chain, and a zero ``JMAX`` leaves the bound out.
 
 NMSE norms
 ~~~~~~~~~~
