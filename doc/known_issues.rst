@@ -400,11 +400,6 @@ Weaknesses
    * - Length of the power-on reset
      - The top-level runs print a power-on reset of 8 clocks, while
        ``i_rst_n`` is low for 9 clocks in them.
-   * - Committed PA delays behind their generator
-     - ``make align-truth`` now writes rows for ``identify_nr_1024`` that the
-       committed ``dv/tests/cases/align_truth.txt`` lacks, and its other rows
-       differ from the committed ones in the ninth decimal. The tests read
-       the committed file, and none reads the missing rows.
    * - Wall-clock guards seen as kills
      - ``scripts/mutants.py`` counts a run stopped by the ``timeout`` guard
        of a make target as a time-out only when make reports exit status
