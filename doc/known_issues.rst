@@ -397,9 +397,6 @@ Weaknesses
        E(4)/E(2) = 3.3 against rho = 3.0. A start with the PA distortion
        below the averaged ORx noise and gamma J above about 1.85 can be
        flagged although it converges.
-   * - Length of the power-on reset
-     - The top-level runs print a power-on reset of 8 clocks, while
-       ``i_rst_n`` is low for 9 clocks in them.
    * - Wall-clock guards seen as kills
      - ``scripts/mutants.py`` counts a run stopped by the ``timeout`` guard
        of a make target as a time-out only when make reports exit status

@@ -327,12 +327,16 @@ module ozk_tb_top
 
     // A run with +POWER_RESET=<clocks> holds i_rst_n low for exactly that
     // many clocks from time zero and starts the test in the first clock out.
+    // The default reset holds it for 9 clocks, the first of them before
+    // reset_dut, and the test starts one clock later.
     power_reset_short = $value$plusargs("POWER_RESET=%d", power_reset_clocks);
-    if (!power_reset_short) begin
-      power_reset_clocks = 8;
+    if (power_reset_short) begin
+      reset_dut(power_reset_clocks);
+    end else begin
+      power_reset_clocks = 9;
       @(posedge clk);
+      reset_dut(power_reset_clocks - 1);
     end
-    reset_dut(power_reset_clocks);
     power_released = cycle + 1;
     if (!power_reset_short) @(posedge clk);
     set_sink_checking(1'b1);
