@@ -278,7 +278,7 @@ timing takes most of the rest and peaks at about 5 GB of memory.
 =========  ==============  ========  ================  ===========  ==============  ===============
 Branches   Mapping         Cells     Area (um^2)       Worst slack  Minimum period  Worst path
 =========  ==============  ========  ================  ===========  ==============  ===============
-12         short (area)    892,630   105,712           +1,628.9 ps  1,626.1 ps      ``i_peak_limit``
+12         short (area)    892,819   105,723           +1,628.9 ps  1,626.1 ps      ``i_peak_limit``
 1          short (area)    126,406   not measured      +1,622.4 ps  not measured    ``i_peak_limit``
 =========  ==============  ========  ================  ===========  ==============  ===============
 
@@ -286,9 +286,10 @@ The figures are post-synthesis at the slow corner, before placement, and
 include the input delay. The worst path starts at the limit port and ends
 after the ``LIM^2`` multiply of stage 21, so every register-to-register stage
 closes with more than 1.6 ns to spare and placement wiring is not expected to
-break timing. The 12-branch row was measured with the reset false-pathed and
-excludes the reset paths. The one-branch row is the Small-cell actuator
-(``SYNTH_DESIGN=actuator_small``) on the RTL of commit 4063f4d with the reset
-timed, and its worst reset path has +2,085.2 ps. The cells
+break timing. The 12-branch row was measured on the RTL of commit be8c081
+with the reset timed, and its worst reset path has +2,084.3 ps. The
+one-branch row is the Small-cell actuator (``SYNTH_DESIGN=actuator_small``)
+on the RTL of commit 4063f4d with the reset timed, and its worst reset path
+has +2,085.2 ps. The cells
 of each submodule are listed in the sign-off document under "Actuator". The
 actuator has not been placed or routed.

@@ -436,12 +436,13 @@ Actuator
 --------
 
 One ``ozk_actuator`` with 12 branches, synthesized by ``make synth``
-(``SYNTH_DESIGN=actuator``), has 892,630 cells, 66,561 of them flip-flops,
-and 105,712 um^2 of cell area. Its worst setup slack at the slow corner is
-+1,628.9 ps, on the path from the ``i_peak_limit`` port into the ``LIM^2``
-multiply of the limiter. No register-to-register path is slower. The reset
-was false-pathed when this figure was measured, so it excludes the reset
-paths.
+(``SYNTH_DESIGN=actuator``) on the RTL of commit be8c081, has 892,819
+cells, 66,562 of them flip-flops, and 105,723 um^2 of cell area. Its worst
+setup slack at the slow corner is +1,628.9 ps, on the path from the
+``i_peak_limit`` port into the ``LIM^2`` multiply of the limiter. No
+register-to-register path is slower. The reset paths are timed, and the
+worst of them has +2,084.3 ps, to an output register of the peak limiter.
+The worst hold slack at the fast corner is +36.7 ps.
 
 .. list-table:: Cells by submodule (``make synth``)
    :header-rows: 1
@@ -803,9 +804,8 @@ with the model of that tile in its black box, so the paths between the tile
 and the correlator are timed as well. The ``corr_tile`` row maps the whole
 tile in one run and takes about an hour on a quiet machine.
 
-The actuator was synthesized again on the present RTL with the shared
-configuration and the reset untimed, and gave the same cell count and slack
-as in the actuator chapter.
+The actuator figures in the actuator chapter were measured with the
+reset timed, on the RTL of commit be8c081.
 
 Full build
 ----------

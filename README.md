@@ -98,7 +98,7 @@ identification tests.
 | fractional delay estimate over [0, 1), Macro build, carrier of 100 MHz or wider, N = 2,048, L = 1, 40 dB ORx SNR | within 0.005 samples | +0.0018 samples worst of 144 estimates on a flat 100 MHz tone carrier (`test-identify_align_carrier`), 0.0020 samples worst of 20 fractions on a 100 MHz NR carrier (`test-identify_align_sweep`), 0.0009 samples at the unit level (`test-observation_align`). Narrower signals get a larger error: +0.026 samples worst of 48 (0.011 rms) on a 40 MHz tone carrier, 0.020 of the sample rate RMS (`measure-identify_align_narrow`). The Small-cell build with its 10-bit ORx is not held to this figure, and on the same sweep it measured +0.0016 samples worst of 144 (`measure-small_align_carrier`) | `test-identify_align_carrier`, `test-identify_align_sweep`, `test-observation_align`, `measure-identify_align_narrow`, `measure-small_align_carrier` |
 | tracking through PA drift, mu = 1 | restored | within 3 dB of the figure before the drift in 3 rounds, at 60 dB and at 40 dB ORx SNR | `test-track_drift`, `test-track_drift_gain2`, `test-track_drift_snr40` |
 | solver and LUT generator | at most 35,000 clocks | 16,043 clocks worst | `test-solver_unit` |
-| one actuator at 307.2 MHz, ASAP7 slow corner | no negative slack | +1,628.9 ps, 892,630 cells after synthesis; excludes the reset paths | `synth` |
+| one actuator at 307.2 MHz, ASAP7 slow corner | no negative slack | +1,628.9 ps, 892,819 cells after synthesis, reset paths timed (+2,084.3 ps worst) | `synth` |
 | every other unit at 307.2 MHz, ASAP7 slow corner | no negative slack | with the reset paths timed (bank manager, register block, sequencer, ILC engine, LUT generator, capture memory, solver, correlator lane, bin fitter, RTL 4063f4d): +1,015.8 ps worst (register block); without them (observation unit, correlator tile and correlator): +1,009.7 ps worst (observation unit, timed before its latest changes) | `synth SYNTH_DESIGN=<unit>` |
 | Small-cell build at 307.2 MHz, ASAP7 slow corner | no negative slack | +977.7 ps after synthesis with the reset paths timed (observation unit), top level +1,127.4 ps against the unit models, 1,326,676 cells, 46 RAM macros; observation unit and top on the present RTL, the other units on RTL 4063f4d | `synth-small`, `synth SYNTH_DESIGN=<unit>` |
 | full Macro build at 307.2 MHz, ASAP7 slow corner | no negative slack | +718.4 ps after synthesis, timed hierarchically against unit models, 5,483,640 cells, 51 RAM macros, on the RTL before the registered LUT writes and the other changes since; excludes the reset paths | `synth-macro` |
