@@ -175,12 +175,19 @@ module ozk_observation
   logic [ALIGN_DELAY_W-1:0] slip_delay;
   logic slip_known;
 
+  // A fail ends the slip check through o_cap_fail, one clock after the
+  // capture has stopped its streams. A word cut short by the fail would be
+  // due at the check five clocks after that stop at the earliest.
+  logic slip_stop;
+
+  assign slip_stop = i_cap_abort || o_cap_fail;
+
   // slip check against REF once D is known, against the committed sum before
   ozk_obs_slip u_slip (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_start      (i_cap_start && !o_cap_busy),
-      .i_abort      (i_cap_abort),
+      .i_abort      (slip_stop),
       .i_mode       (i_cap_mode),
       .i_known      (slip_known),
       .i_delay      (slip_delay),
@@ -427,24 +434,147 @@ module ozk_observation
   assign slip_pattern = use_pattern ? pattern_r[i_cap_chain]
       : {SLIP_LAGS{SLIP_PATTERN_W'(1 << (SLIP_PATTERN_W - 1))}};
 
-  // The search reads REF and OBS on the conditioning slots, which are idle
+  // The search borrows the REF and OBS conditioning ports, which are idle
   // while it runs, and the slip check borrows the REF one during a capture.
+  // A borrower whose request is waiting for its slot keeps the port, and each
+  // read carries its owner back to the return, so a response never follows
+  // the port to its next owner.
+  typedef enum logic [1:0] {
+    OWNER_COND,
+    OWNER_SLIP,
+    OWNER_SEARCH
+  } owner_e;
+
+  typedef struct packed {
+    logic cond;
+    logic slip;
+    logic search;
+  } read_owner_t;
+
+  owner_e ref_owner;
+  owner_e obs_owner;
+  owner_e ref_owner_r;
+  owner_e obs_owner_r;
+  logic ref_held_r;
+  logic obs_held_r;
+  logic slip_stale_r;
+  logic slip_live;
+  read_owner_t ref_granted;
+  read_owner_t obs_granted;
+  read_owner_t ref_read_r[CAP_RD_LATENCY];
+  read_owner_t obs_read_r[CAP_RD_LATENCY];
+
   assign slip_owns_ref = slip_ref_active && o_cap_busy;
 
   always_comb begin
-    mem_req[CLIENT_COND_REF] = cond_ref_req;
-    mem_req[CLIENT_COND_OBS] = cond_obs_req;
-    if (search_busy) begin
-      mem_req[CLIENT_COND_REF] = search_ref_req;
-      mem_req[CLIENT_COND_OBS] = search_obs_req;
+    if (ref_held_r) begin
+      ref_owner = ref_owner_r;
+    end else if (search_busy) begin
+      ref_owner = OWNER_SEARCH;
     end else if (slip_owns_ref) begin
-      mem_req[CLIENT_COND_REF] = slip_ref_req;
+      ref_owner = OWNER_SLIP;
+    end else begin
+      ref_owner = OWNER_COND;
     end
-    search_ref_rsp = search_busy ? mem_rsp[CLIENT_COND_REF] : '0;
-    search_obs_rsp = search_busy ? mem_rsp[CLIENT_COND_OBS] : '0;
-    slip_ref_rsp   = slip_owns_ref && !search_busy ? mem_rsp[CLIENT_COND_REF] : '0;
-    cond_ref_rsp   = slip_owns_ref || search_busy ? '0 : mem_rsp[CLIENT_COND_REF];
-    cond_obs_rsp   = search_busy ? '0 : mem_rsp[CLIENT_COND_OBS];
+    if (obs_held_r) begin
+      obs_owner = obs_owner_r;
+    end else if (search_busy) begin
+      obs_owner = OWNER_SEARCH;
+    end else begin
+      obs_owner = OWNER_COND;
+    end
+  end
+
+  always_comb begin
+    case (ref_owner)
+      OWNER_SEARCH: mem_req[CLIENT_COND_REF] = search_ref_req;
+      OWNER_SLIP: mem_req[CLIENT_COND_REF] = slip_ref_req;
+      default: mem_req[CLIENT_COND_REF] = cond_ref_req;
+    endcase
+    mem_req[CLIENT_COND_OBS] = obs_owner == OWNER_SEARCH ? search_obs_req : cond_obs_req;
+  end
+
+  // a request waiting for its slot holds the port
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_held_r <= 1'b0;
+      obs_held_r <= 1'b0;
+    end else begin
+      ref_held_r <= mem_req[CLIENT_COND_REF].req && !mem_rsp[CLIENT_COND_REF].gnt;
+      obs_held_r <= mem_req[CLIENT_COND_OBS].req && !mem_rsp[CLIENT_COND_OBS].gnt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ref_owner_r <= ref_owner;
+    obs_owner_r <= obs_owner;
+  end
+
+  // A slip read that is granted or returns after its capture has ended is
+  // dropped. Its request may still be waiting when the next capture starts.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slip_stale_r <= 1'b0;
+    end else begin
+      slip_stale_r <= ref_owner == OWNER_SLIP && mem_req[CLIENT_COND_REF].req
+          && !mem_rsp[CLIENT_COND_REF].gnt && (slip_stale_r || !o_cap_busy);
+    end
+  end
+
+  assign slip_live = o_cap_busy && !slip_stale_r;
+
+  // owner of every read until its data returns
+  always_comb begin
+    ref_granted = '0;
+    obs_granted = '0;
+    if (mem_rsp[CLIENT_COND_REF].gnt) begin
+      ref_granted.cond   = ref_owner == OWNER_COND;
+      ref_granted.slip   = ref_owner == OWNER_SLIP && slip_live;
+      ref_granted.search = ref_owner == OWNER_SEARCH;
+    end
+    if (mem_rsp[CLIENT_COND_OBS].gnt) begin
+      obs_granted.cond   = obs_owner == OWNER_COND;
+      obs_granted.search = obs_owner == OWNER_SEARCH;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 0; stage < CAP_RD_LATENCY; stage++) begin
+        ref_read_r[stage] <= '0;
+        obs_read_r[stage] <= '0;
+      end
+    end else begin
+      ref_read_r[0] <= ref_granted;
+      obs_read_r[0] <= obs_granted;
+      for (int stage = 1; stage < CAP_RD_LATENCY; stage++) begin
+        ref_read_r[stage] <= ref_read_r[stage-1];
+        ref_read_r[stage].slip <= ref_read_r[stage-1].slip && o_cap_busy;
+        obs_read_r[stage] <= obs_read_r[stage-1];
+      end
+    end
+  end
+
+  // grants to the owner, data to the owner of the read
+  always_comb begin
+    search_ref_rsp = mem_rsp[CLIENT_COND_REF];
+    slip_ref_rsp = mem_rsp[CLIENT_COND_REF];
+    cond_ref_rsp = mem_rsp[CLIENT_COND_REF];
+    search_obs_rsp = mem_rsp[CLIENT_COND_OBS];
+    cond_obs_rsp = mem_rsp[CLIENT_COND_OBS];
+
+    search_ref_rsp.gnt = mem_rsp[CLIENT_COND_REF].gnt && ref_owner == OWNER_SEARCH;
+    slip_ref_rsp.gnt = mem_rsp[CLIENT_COND_REF].gnt && ref_owner == OWNER_SLIP;
+    cond_ref_rsp.gnt = mem_rsp[CLIENT_COND_REF].gnt && ref_owner == OWNER_COND;
+    search_obs_rsp.gnt = mem_rsp[CLIENT_COND_OBS].gnt && obs_owner == OWNER_SEARCH;
+    cond_obs_rsp.gnt = mem_rsp[CLIENT_COND_OBS].gnt && obs_owner == OWNER_COND;
+
+    search_ref_rsp.rvalid = mem_rsp[CLIENT_COND_REF].rvalid && ref_read_r[CAP_RD_LATENCY-1].search;
+    slip_ref_rsp.rvalid = mem_rsp[CLIENT_COND_REF].rvalid && ref_read_r[CAP_RD_LATENCY-1].slip
+        && o_cap_busy;
+    cond_ref_rsp.rvalid = mem_rsp[CLIENT_COND_REF].rvalid && ref_read_r[CAP_RD_LATENCY-1].cond;
+    search_obs_rsp.rvalid = mem_rsp[CLIENT_COND_OBS].rvalid && obs_read_r[CAP_RD_LATENCY-1].search;
+    cond_obs_rsp.rvalid = mem_rsp[CLIENT_COND_OBS].rvalid && obs_read_r[CAP_RD_LATENCY-1].cond;
   end
 
   // conditioned read stream, lent to the refinement while it runs
@@ -511,6 +641,13 @@ module ozk_observation
   );
 
 `ifndef SYNTHESIS
+  logic [CAP_RD_LATENCY-1:0] past_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) past_valid_r <= '0;
+    else past_valid_r <= {past_valid_r[CAP_RD_LATENCY-2:0], 1'b1};
+  end
+
   // highest REF word written by the live shot in progress
   logic live_r;
   logic ref_written_valid_r;
@@ -531,7 +668,7 @@ module ozk_observation
 
   a_live_ref_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      live_r && slip_ref_rsp.gnt |-> ref_written_valid_r && slip_ref_req.addr <= ref_written_r);
+      live_r && slip_ref_rsp.gnt && slip_live |-> ref_written_valid_r && slip_ref_req.addr <= ref_written_r);
 
   a_ref_slot_shared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(slip_owns_ref && cond_busy_raw));
@@ -542,6 +679,78 @@ module ozk_observation
   a_search_slots_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       search_busy |-> !cond_busy_raw && !o_cap_busy && !slip_owns_ref);
+
+  a_stream_returned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) past_valid_r[0] && $fell(
+      refine_busy
+  ) |-> !cond_busy_raw);
+
+  // a response reaches only the client whose request was granted
+  a_cond_ref_own :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      past_valid_r[CAP_RD_LATENCY-1] && cond_ref_rsp.rvalid |-> $past(
+      cond_ref_rsp.gnt, CAP_RD_LATENCY
+  ));
+
+  a_cond_obs_own :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      past_valid_r[CAP_RD_LATENCY-1] && cond_obs_rsp.rvalid |-> $past(
+      cond_obs_rsp.gnt, CAP_RD_LATENCY
+  ));
+
+  a_search_ref_own :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      past_valid_r[CAP_RD_LATENCY-1] && search_ref_rsp.rvalid |-> $past(
+      search_ref_rsp.gnt, CAP_RD_LATENCY
+  ));
+
+  a_search_obs_own :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      past_valid_r[CAP_RD_LATENCY-1] && search_obs_rsp.rvalid |-> $past(
+      search_obs_rsp.gnt, CAP_RD_LATENCY
+  ));
+
+  a_slip_ref_own :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      past_valid_r[CAP_RD_LATENCY-1] && slip_ref_rsp.rvalid |-> $past(
+      slip_ref_rsp.gnt, CAP_RD_LATENCY
+  ) && o_cap_busy);
+
+  // every read returns to a client that has not stopped
+  a_cond_ref_returned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cond_ref_rsp.gnt |-> ##CAP_RD_LATENCY cond_ref_rsp.rvalid);
+
+  a_cond_obs_returned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cond_obs_rsp.gnt |-> ##CAP_RD_LATENCY cond_obs_rsp.rvalid);
+
+  a_search_ref_returned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      search_ref_rsp.gnt |-> ##CAP_RD_LATENCY search_ref_rsp.rvalid);
+
+  a_search_obs_returned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      search_obs_rsp.gnt |-> ##CAP_RD_LATENCY search_obs_rsp.rvalid);
+
+  a_slip_ref_returned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slip_ref_rsp.gnt && slip_live ##1 o_cap_busy [* CAP_RD_LATENCY] |-> slip_ref_rsp.rvalid);
+
+  // the slot schedule returns a read before the port is granted again
+  for (genvar k = 1; k < CAP_RD_LATENCY; k++) begin : g_lent_free
+    a_ref_port_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        past_valid_r[k-1] && mem_rsp[CLIENT_COND_REF].gnt |-> !$past(
+        mem_rsp[CLIENT_COND_REF].gnt, k
+    ));
+
+    a_obs_port_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        past_valid_r[k-1] && mem_rsp[CLIENT_COND_OBS].gnt |-> !$past(
+        mem_rsp[CLIENT_COND_OBS].gnt, k
+    ));
+  end
 
   a_no_capture_in_refinement :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) refine_busy |-> !i_cap_start);
