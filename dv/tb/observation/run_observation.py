@@ -1870,6 +1870,102 @@ def test_slip_largest_lag(sim, workdir, rng):
     return "slip on the largest lag, CAP_SLIP_COHERENCE 0.5, stored pattern: " + ", ".join(lines)
 
 
+def slip_reads_at_end(workdir, fall, restart):
+    """Slip REF reads granted before o_cap_busy fell and due after it, and those granted after it."""
+    granted = []
+    for line in (workdir / "grants.txt").read_text().split("\n"):
+        fields = line.split()
+        if fields and fields[0] == "G" and int(fields[2]) == 3:
+            granted.append(int(fields[1]))
+    outstanding = [clock for clock in granted if clock < fall <= clock + READ_LATENCY]
+    waiting = [clock for clock in granted if fall <= clock < restart]
+    return outstanding, waiting
+
+
+def slip_stop_case(sim, workdir, rng, stop, cap_at, delay, after):
+    """A live shot with D known ended by the watchdog or an abort near the start of its ORx
+    stream, then a second shot and a conditioned stream."""
+    log2_n = 10
+    n = 1 << log2_n
+    frac = 0.3
+    first = live_stimulus(rng, 2000, delay + frac)
+    t0 = model_live_start(first, cap_at, False)
+    stop_at = t0 + (delay + 1) // 2 + 1 + after
+    if stop == "watchdog":
+        watchdog = stop_at - cap_at
+        fail_at = cap_at + watchdog + 2
+        clocks = fail_at + 4
+        stop_args = {"watchdog": watchdog}
+    else:
+        clocks = stop_at + 4
+        stop_args = {"watchdog": 100000, "abort_at": stop_at}
+    for name in STIMULUS_FIELDS:
+        setattr(first, name, getattr(first, name)[:clocks])
+    first.clocks = clocks
+
+    live_clocks = (LIVE_LIMIT + 1) * (n // 2 + GAP_CLOCKS + 12) + 200
+    live = live_stimulus(rng, live_clocks, delay + frac)
+    live_at = 10
+    expected, counts, shots = model_live(live, live_at, n, delay, LIVE_LIMIT, int(frac >= 0.5))
+    check(expected[0] == "done", f"model of the second shot: {expected} {counts}")
+    play_entries, play_samples = play_preload(rng, 2, n)
+    write_two_captures(workdir, first, live, play_entries)
+    run_sim(sim, workdir, "slip_stop", {
+        "log2_n": log2_n, "mode": 2, "clocks": clocks, "cap_at": cap_at, "chain": 0, "settle": 0,
+        "limit": LIVE_LIMIT, "blank": 0, "delay": delay, "frac": int(round(frac * 65536)), "known": 1,
+        "again": live_clocks, "again_at": live_at, "again_watchdog": 100000, "cond_at": 3,
+        "preload": len(play_entries), "dump": n // 8, **stop_args})
+    events = read_events(workdir)
+    base = events["base"]
+    if stop == "watchdog":
+        check(len(events["fail"]) == 1 and events["fail"][0][0] - base == fail_at
+              and events["fail"][0][1] == ERR_CAP_WATCHDOG,
+              f"first shot: fail {events['fail']}, expected ERR_CAP_WATCHDOG at {fail_at}")
+        events["fail"] = []
+    else:
+        ended = [c for c, *_ in events["fail"] + events["done"] if c < events["again"]]
+        check(not ended, f"first shot: fail {events['fail']} done {events['done']}")
+    falls = [clock for clock, level in events["busy"] if not level and clock < events["again"]]
+    check(len(falls) == 1, f"busy falls {falls} before the second shot")
+    outstanding, waiting = slip_reads_at_end(workdir, falls[0], events["again"] + live_at)
+    check_live(workdir, events, events["again"], expected, counts, shots, n, workdir.name)
+    ref = shots[-1]["ref"]
+    check_stream(conditioned(workdir, n), n, True, ref[:, 0] + 1j * ref[:, 1], play_samples)
+    check_grants(workdir)
+    return bool(outstanding), bool(waiting)
+
+
+def test_slip_stop(sim, workdir, rng):
+    """Live shots ended by the watchdog or an abort on the clocks around the first ORx word,
+    over four phases of the slot counter and two delays, each followed by a second shot and a
+    conditioned stream. The grant log shows which runs left a slip REF read outstanding, or a
+    slip REF request waiting, when o_cap_busy fell."""
+    lines = []
+    runs = {"outstanding": 0, "waiting": 0}
+    for stop in ("watchdog", "abort"):
+        outstanding = 0
+        for delay in (40, 44):
+            for cap_at in (10, 11, 12, 13):
+                for after in (-1, 0, 1, 2):
+                    sub = workdir / f"{stop}_d{delay}_c{cap_at}_a{after + 1}"
+                    sub.mkdir(parents=True, exist_ok=True)
+                    read, request = slip_stop_case(sim, sub, rng, stop, cap_at, delay, after)
+                    outstanding += read
+                    runs["waiting"] += request
+        check(outstanding, f"{stop}: no run ended its capture with a slip REF read outstanding")
+        runs["outstanding"] += outstanding
+        lines.append(f"{stop} {outstanding} of 32 with a read outstanding")
+    check(runs["waiting"], "no run ended its capture with a slip REF request waiting")
+
+    # a fail in mid shot, on each pair of a word that the slip check has taken in
+    for after in range(200, 204):
+        sub = workdir / f"watchdog_mid{after - 200}"
+        sub.mkdir(parents=True, exist_ok=True)
+        slip_stop_case(sim, sub, rng, "watchdog", 10, 40, after)
+    return (f"slip check stopped at the first ORx word, second shot and stream exact: {', '.join(lines)},"
+            f" {runs['waiting']} with a request waiting; watchdog fail in mid shot on 4 pairs")
+
+
 TESTS = {
     "slots": test_slots,
     "averaged": test_averaged,
@@ -1894,6 +1990,7 @@ TESTS = {
     "reference_chain": test_reference_chain,
     "identify_again": test_identify_again,
     "slip_largest_lag": test_slip_largest_lag,
+    "slip_stop": test_slip_stop,
 }
 
 ALIGN_TESTS = {
