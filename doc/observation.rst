@@ -76,9 +76,23 @@ REF and OBS in the same slot and reads no sum, so its REF write is carried by
 the idle read port. A request for a memory that its client has no slot in, or
 a read on a write slot, is a design error and is caught by an assertion.
 
-While the delay search runs, the unit lends the REF and OBS conditioning
-slots to it. The conditioned read stream and the captures are idle then, and
-an assertion checks that neither is started.
+While the delay search runs, the unit lends the two client ports of the
+conditioned read stream on REF and OBS (``CLIENT_COND_REF`` and
+``CLIENT_COND_OBS``) to it, and during a capture whose slip check reads REF it
+lends the REF one to the slip check. The conditioned read stream and the
+captures are idle while the search runs, and an assertion checks that neither
+is started.
+
+A port changes hands only between requests, because a borrower whose request
+is waiting for its slot keeps the port until the grant. The owner of every
+read is recorded at its grant, and the data are returned to that owner even
+if the port has changed hands since. A REF read of the slip check is dropped
+if its capture ends (done, fail or abort) before the data return, and so is
+the read of a slip request that was still waiting when the capture ended.
+Assertions check that read data reach only the client whose request was
+granted, and that a lent port is not granted again while one of its reads is
+outstanding. The slot schedule ensures the latter, since a port is granted at
+most once every 4 clocks and its data return after 2.
 
 Client protocol
 ~~~~~~~~~~~~~~~
@@ -340,7 +354,8 @@ exactly ``CAP_WATCHDOG + 2`` clocks after the ``i_cap_start`` clock.
 
 A fail or an abort stops both streams at once. The pairs of a word that is
 not yet complete are dropped, and the complete words are still written before
-``o_cap_busy`` falls, to the non-committed OBS bank or to REF.
+``o_cap_busy`` falls, to the non-committed OBS bank or to REF. The slip check
+is ended with the capture, on the abort clock or on the ``o_cap_fail`` clock.
 
 Alignment estimation
 --------------------
@@ -936,6 +951,12 @@ identify again      N = 1,024, L = 8, delay 40.5, 40.3, 40.7 and 40.9 aligned  a
 largest lag         delay 12.545 and 12.6 aligned on a first capture, then an  steady: all kept, late: 4
                     averaged capture (L = 8) or a live shot, steady or one     slips (live shot 3),
                     sample late, CAP_SLIP_COHERENCE 0.5                        ERR_CAP_REJECTS
+slip stop           N = 1,024, live shot with D = 40 or 44 known, ended by     28 of 64 runs with a slip REF
+                    the watchdog or an abort on each clock from one before     read outstanding and 2 with a
+                    the first ORx word to two after it, at four slot phases,   request waiting when
+                    then a second shot and a live stream, and a watchdog fail  ``o_cap_busy`` falls, second
+                    on four pairs in mid shot                                  shot kept, REF, OBS and
+                                                                               stream exact
 RAM wrapper         1,024 x 288 and 600 x 64 on macro models, 40,000 clocks    77,579 reads exact
 ==================  =========================================================  ==============================
 
