@@ -202,7 +202,7 @@ Weaknesses
        observation unit bit for bit. The observation unit test scores it by
        NMSE.
    * - Slip check coverage
-     - The last 32 samples of a repetition or live shot are checked only
+     - The last 40 samples of a repetition or live shot are checked only
        through the next one. A live shot with D below 9 is not checked. A
        live shot is compared with the lag pattern that the delay search
        measured on yd, which fits only traffic of a similar spectrum.

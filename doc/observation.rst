@@ -275,19 +275,24 @@ arrives, and with a shorter delay that request can be granted before the shot
 has written the word. The loop delay includes the 56-sample actuator
 latency, so it is never that short.
 
-The sums are taken word by word. In word ``k`` of a repetition, with ``y(j)``
-the ORx sample at position ``j`` and ``w(j)`` the window sample at the same
-index (REF at index minus Dw, or minus Dw - D in a live shot), the unit
-accumulates
+The sums are taken over every sample of the words that take part. With
+``y(n)`` the ORx sample at position ``n`` of the repetition and ``w(n)`` the
+window sample at the same index (REF at index minus Dw, or minus Dw - D in a
+live shot), the unit accumulates
 
-``C(l) = sum y(j) conj(w(j - l))`` for ``l`` = -1, 0, 1 and ``j`` = 1 to 6,
+``C(l) = sum y(n) conj(w(n - l))`` for ``l`` = -1, 0, 1,
 
-``Ey = sum |y(j)|^2`` and ``Ew = sum |w(j)|^2`` for ``j`` = 1 to 6.
+``Ey = sum |y(n)|^2`` and ``Ew = sum |w(n)|^2``,
 
-Words 1 to N/8 - 5 take part. The first word has no REF history yet, and the
-last four are left out so that the decision is ready on the ``o_rep_decide``
-clock. A slip that starts in the last 32 samples of a repetition is therefore
-seen in the next one.
+over ``n`` = 8 to N - 41, which are words 1 to N/8 - 6. Every sample enters
+the sums with the same weight. The window reaches one sample beyond these
+words on either side, to ``w(7)`` and ``w(N - 40)``. The sums of a word are
+formed on the clock the capture adds the next word, because lag -1 at its
+last sample needs the first window sample of that word. Word 0 is loaded for
+its last window sample only, since the REF word before it is not read, and
+the last five words are left out so that the decision is ready on the
+``o_rep_decide`` clock. A slip that starts in the last 40 samples of a
+repetition is therefore seen in the next one.
 
 With ``Q(l) = |C(l)|^2`` and the stored pattern ``P(l)``, the repetition is
 rejected as slipped when both of the following hold:
@@ -910,10 +915,10 @@ slip, REF           the same with D = 9 known and REF preloaded                2
 slip, steady        N = 2,048, L = 8, D = 14 known, delay 14.3                 all kept, 2,048 sums exact
 noise gain          N = 1,024, L = 64, noise only, every check enabled,        all kept, gain 18.07 dB
                     gain within 0.5 dB of 18.06 dB
-slip threshold      the stepped capture of slip, REF, with                     31,492: all kept,
-                    CAP_SLIP_COHERENCE once just over and once just under the  30,610: 4 slips, ERR_CAP_REJECTS
+slip threshold      the stepped capture of slip, REF, with                     32,478: all kept,
+                    CAP_SLIP_COHERENCE once just over and once just under the  31,699: 4 slips, ERR_CAP_REJECTS
                     coherence of the largest lag of the stepped repetitions
-                    (30,920 to 31,179), in the same power of two as the
+                    (32,020 to 32,156), in the same power of two as the
                     power of that lag
 search budget       N = 8,192, L = 1, window 40 to 295, delay 217.3,           17,345 clocks (limit 15,000,
                     timed from i_align_start to the result                     failing), estimate 217.2998
@@ -936,6 +941,11 @@ identify again      N = 1,024, L = 8, delay 40.5, 40.3, 40.7 and 40.9 aligned  a
 largest lag         delay 12.545 and 12.6 aligned on a first capture, then an  steady: all kept, late: 4
                     averaged capture (L = 8) or a live shot, steady or one     slips (live shot 3),
                     sample late, CAP_SLIP_COHERENCE 0.5                        ERR_CAP_REJECTS
+slip, tones         N = 1,024, L = 4, D = 73 known, six tones through a PA     steady: all kept, Q(l) 0.924 :
+                    with memory at a delay of 73, no ORx noise, steady or      1 : 0.939, step: 4 slips,
+                    with a one-sample step before repetition 2, limit 3.       ERR_CAP_REJECTS
+                    Over positions 1 to 6 of each word Q(-1) : Q(0) : Q(1)
+                    would be 1.009 : 1 : 0.863
 RAM wrapper         1,024 x 288 and 600 x 64 on macro models, 40,000 clocks    77,579 reads exact
 ==================  =========================================================  ==============================
 

@@ -33,9 +33,8 @@ module ozk_obs_slip
   localparam int WORD_LSB = $clog2(CAP_WORD_SAMPLES);
   localparam int WORD_DELAY = 7;
   localparam int TAIL_WORDS = 4;
-  localparam int FIRST_USED = 1;
-  localparam int LAST_USED = CAP_WORD_SAMPLES - 2;
-  localparam int USED = LAST_USED - FIRST_USED + 1;
+  localparam int USED = CAP_WORD_SAMPLES;
+  localparam int WINDOW = CAP_WORD_SAMPLES + 2;
   localparam int PHASES = SLIP_LAGS + 1;
   localparam int ENERGY_PHASE = SLIP_LAGS;
   localparam int OPERAND_W = SAMPLE_W;
@@ -110,8 +109,8 @@ module ozk_obs_slip
   logic [WORD_DELAY-1:0] used_pipe_r;
 
   assign word_start = i_rep_valid && i_rep_index[WORD_LSB-1:0] == '0;
-  assign word_used = word_start && (use_ref_r || use_sum_r) && !i_rep_first
-      && word_count_r <= last_word_r;
+  assign word_used = word_start && (use_ref_r || use_sum_r)
+      && (i_rep_first || word_count_r <= last_word_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -161,31 +160,59 @@ module ozk_obs_slip
   assign o_ref_req.wdata = '0;
   assign o_ref_active = use_ref_r;
 
-  // operands of one word, taken on the clock the capture adds it
+  // Operands of one word, taken on the clock the capture adds the next one.
+  // Lag -1 at sample 7 needs the first window sample of the next word, so
+  // every word waits one word in next_window_r and next_orx_r.
   logic [2*REF_WORD_W-1:0] ref_pair_words;
   logic [REF_WORD_W-1:0] ref_window;
-  iq_t [CAP_WORD_SAMPLES-1:0] window_r;
+  iq_t [CAP_WORD_SAMPLES-1:0] window_in;
+  iq_t [CAP_WORD_SAMPLES-1:0] next_window_r;
+  logic [CAP_WORD_SAMPLES*2*ORX_W-1:0] next_orx_r;
+  iq_t tail_r;
+  iq_t [WINDOW-1:0] window_r;
   iq_t [CAP_WORD_SAMPLES-1:0] orx_r;
   logic load;
+  logic [1:0] held_words_r;
+  logic run;
   logic [1:0] phase_r;
   logic phase_run_r;
 
   assign ref_pair_words = {ref_new_r, ref_old_r};
   assign ref_window = ref_pair_words[ref_offset_r*2*SAMPLE_W+:REF_WORD_W];
   assign load = used_pipe_r[WORD_DELAY-1] && i_word_valid && (use_ref_r || i_word_summed);
+  assign run = load && held_words_r == 2'd2;
+
+  always_comb begin
+    for (int s = 0; s < CAP_WORD_SAMPLES; s++) begin
+      if (use_ref_r) begin
+        window_in[s] = ref_window[s*2*SAMPLE_W+:2*SAMPLE_W];
+      end else begin
+        // the committed sum keeps its top 16 bits
+        window_in[s].i = i_sum_word[s*2*ACC_W+2*ACC_W-SAMPLE_W+:SAMPLE_W];
+        window_in[s].q = i_sum_word[s*2*ACC_W+ACC_W-SAMPLE_W+:SAMPLE_W];
+      end
+    end
+  end
+
+  // Word 0 is loaded only for its last window sample, which always comes
+  // from the newer REF word of the pair.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort || i_rep_first) begin
+      held_words_r <= '0;
+    end else if (load && held_words_r != 2'd2) begin
+      held_words_r <= held_words_r + 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (load) begin
+      next_window_r <= window_in;
+      next_orx_r <= i_orx_word;
+      tail_r <= next_window_r[CAP_WORD_SAMPLES-1];
+      window_r <= {window_in[0], next_window_r, tail_r};
       for (int s = 0; s < CAP_WORD_SAMPLES; s++) begin
-        orx_r[s].i <= SAMPLE_W'($signed(i_orx_word[s*2*ORX_W+ORX_W+:ORX_W]));
-        orx_r[s].q <= SAMPLE_W'($signed(i_orx_word[s*2*ORX_W+:ORX_W]));
-        if (use_ref_r) begin
-          window_r[s] <= ref_window[s*2*SAMPLE_W+:2*SAMPLE_W];
-        end else begin
-          // the committed sum keeps its top 16 bits
-          window_r[s].i <= i_sum_word[s*2*ACC_W+2*ACC_W-SAMPLE_W+:SAMPLE_W];
-          window_r[s].q <= i_sum_word[s*2*ACC_W+ACC_W-SAMPLE_W+:SAMPLE_W];
-        end
+        orx_r[s].i <= SAMPLE_W'($signed(next_orx_r[s*2*ORX_W+ORX_W+:ORX_W]));
+        orx_r[s].q <= SAMPLE_W'($signed(next_orx_r[s*2*ORX_W+:ORX_W]));
       end
     end
   end
@@ -194,7 +221,7 @@ module ozk_obs_slip
     if (!i_rst_n) begin
       phase_r <= '0;
       phase_run_r <= 1'b0;
-    end else if (load) begin
+    end else if (run) begin
       phase_r <= '0;
       phase_run_r <= 1'b1;
     end else if (phase_run_r) begin
@@ -211,12 +238,14 @@ module ozk_obs_slip
 
   iq_t [USED-1:0] lagged;
 
+  // window_r[j + 1] holds w(j), so window_r[0] and window_r[9] are the
+  // neighbouring words' samples
   always_comb begin
     for (int j = 0; j < USED; j++) begin
       case (phase_r)
-        2'd0: lagged[j] = window_r[j+FIRST_USED+1];
-        2'd1: lagged[j] = window_r[j+FIRST_USED];
-        default: lagged[j] = window_r[j+FIRST_USED-1];
+        2'd0: lagged[j] = window_r[j+2];
+        2'd1: lagged[j] = window_r[j+1];
+        default: lagged[j] = window_r[j];
       endcase
     end
   end
@@ -224,23 +253,11 @@ module ozk_obs_slip
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < USED; j++) begin
       if (phase_r == 2'(ENERGY_PHASE)) begin
-        left_r[j] <= {
-          orx_r[j+FIRST_USED].i,
-          orx_r[j+FIRST_USED].q,
-          window_r[j+FIRST_USED].i,
-          window_r[j+FIRST_USED].q
-        };
-        right_r[j] <= {
-          orx_r[j+FIRST_USED].i,
-          orx_r[j+FIRST_USED].q,
-          window_r[j+FIRST_USED].i,
-          window_r[j+FIRST_USED].q
-        };
+        left_r[j]  <= {orx_r[j].i, orx_r[j].q, window_r[j+1].i, window_r[j+1].q};
+        right_r[j] <= {orx_r[j].i, orx_r[j].q, window_r[j+1].i, window_r[j+1].q};
       end else begin
         // lag l pairs y(j) with the window sample j - l, phase 0 being l = -1
-        left_r[j] <= {
-          orx_r[j+FIRST_USED].i, orx_r[j+FIRST_USED].q, orx_r[j+FIRST_USED].q, orx_r[j+FIRST_USED].i
-        };
+        left_r[j]  <= {orx_r[j].i, orx_r[j].q, orx_r[j].q, orx_r[j].i};
         right_r[j] <= {lagged[j].i, lagged[j].q, lagged[j].i, lagged[j].q};
       end
     end
@@ -261,8 +278,8 @@ module ozk_obs_slip
   // products, per-sample terms, sums
   logic signed [USED-1:0][3:0][MULT_W-1:0] product_r;
   logic signed [USED-1:0][1:0][TERM_W-1:0] term_r;
-  logic [2:0][1:0][LOW_W:0] part_low_r;
-  logic signed [2:0][1:0][SPLIT_HIGH_W-1:0] part_high_r;
+  logic [3:0][1:0][LOW_W:0] part_low_r;
+  logic signed [3:0][1:0][SPLIT_HIGH_W-1:0] part_high_r;
   logic [1:0][LOW_W:0] front_low_r;
   logic signed [1:0][SPLIT_HIGH_W-1:0] front_high_r;
   logic [1:0][LOW_W:0] back_low_r;
@@ -302,7 +319,7 @@ module ozk_obs_slip
   // The tree adds 32 low bits per stage and carries the bits above them in a
   // short high part, so that no add is wider than 32 bits.
   always_ff @(posedge i_clk) begin
-    for (int p = 0; p < 3; p++) begin
+    for (int p = 0; p < 4; p++) begin
       for (int c = 0; c < 2; c++) begin
         part_low_r[p][c] <= {1'b0, term_r[2*p][c][LOW_W-1:0]} + {1'b0, term_r[2*p+1][c][LOW_W-1:0]};
         part_high_r[p][c] <= high_of(term_r[2*p][c]) + high_of(term_r[2*p+1][c]);
@@ -313,8 +330,10 @@ module ozk_obs_slip
       front_high_r[c] <= part_high_r[0][c] + part_high_r[1][c] + carries(
           part_low_r[0][c], part_low_r[1][c]
       );
-      back_low_r[c] <= part_low_r[2][c];
-      back_high_r[c] <= part_high_r[2][c];
+      back_low_r[c] <= {1'b0, part_low_r[2][c][LOW_W-1:0]} + {1'b0, part_low_r[3][c][LOW_W-1:0]};
+      back_high_r[c] <= part_high_r[2][c] + part_high_r[3][c] + carries(
+          part_low_r[2][c], part_low_r[3][c]
+      );
       total_low_r[c] <= {1'b0, front_low_r[c][LOW_W-1:0]} + {1'b0, back_low_r[c][LOW_W-1:0]};
       total_high_r[c] <= front_high_r[c] + back_high_r[c] + carries(front_low_r[c], back_low_r[c]);
     end
@@ -638,7 +657,7 @@ module ozk_obs_slip
 
   a_engine_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load |-> !phase_run_r || phase_r == 2'(PHASES - 1));
+      run |-> !phase_run_r || phase_r == 2'(PHASES - 1));
 
   a_decided_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

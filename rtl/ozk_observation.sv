@@ -180,7 +180,7 @@ module ozk_observation
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_start      (i_cap_start && !o_cap_busy),
-      .i_abort      (i_cap_abort),
+      .i_abort      (i_cap_abort || o_cap_fail),
       .i_mode       (i_cap_mode),
       .i_known      (slip_known),
       .i_delay      (slip_delay),

@@ -360,25 +360,31 @@ def model_live_start(stim, cap_at, strobe):
 def slip_measure(stim, t0, start_index, sums, ref, delay):
     """Lag powers |C(-1)|^2, |C(0)|^2, |C(1)|^2 and the two energies of a repetition.
 
-    Words 1 to N/8 - 5 of the repetition take part, and in each word the ORx samples at
-    positions 1 to 6 are correlated with the window at positions 0 to 7. The window is
-    REF(index - D) once D is known, else the committed sum cut to its top 16 bits."""
+    Words 1 to N/8 - 6 of the repetition take part with all eight ORx samples, each
+    correlated with the window from one sample before the word to one sample after it. The
+    window is REF(index - D) once D is known, else the committed sum cut to its top 16 bits."""
+    return slip_sums(stim, t0, start_index, sums, ref, delay, range(8), len(sums) // SAMPLES_PER_WORD - 6)
+
+
+def slip_sums(stim, t0, start_index, sums, ref, delay, positions, last_word):
+    """Lag powers and energies over the given positions of words 1 to last_word."""
     n = len(sums)
-    words = n // SAMPLES_PER_WORD
+    positions = np.asarray(positions)
     corr = np.zeros(3, complex)
     y_energy = w_energy = 0.0
-    for word in range(1, words - 4):
+    for word in range(1, last_word + 1):
         clock = t0 + 4 * word
         y = np.array([complex(*stim.orx[clock + j // 2, j % 2]) for j in range(8)])
-        index = (start_index + 8 * word + np.arange(8)) % n
+        index = (start_index + 8 * word + np.arange(-1, 9)) % n
         if ref is None:
             w = (sums[index, 0] >> 4) + 1j * (sums[index, 1] >> 4)
         else:
             w = ref[(index - delay) % n]
+        # w[j + 1] is the window at position j
         for k, lag in enumerate((-1, 0, 1)):
-            corr[k] += np.sum(y[1:7] * np.conj(w[1 - lag:7 - lag]))
-        y_energy += np.sum(np.abs(y[1:7]) ** 2)
-        w_energy += np.sum(np.abs(w[1:7]) ** 2)
+            corr[k] += np.sum(y[positions] * np.conj(w[positions + 1 - lag]))
+        y_energy += np.sum(np.abs(y[positions]) ** 2)
+        w_energy += np.sum(np.abs(w[positions + 1]) ** 2)
     return np.abs(corr) ** 2, y_energy, w_energy
 
 
@@ -1180,13 +1186,13 @@ def live_slip_decision(ref, obs, lag, coherence, pattern):
     obsc = obs[:, 0] + 1j * obs[:, 1]
     corr = np.zeros(3, complex)
     y_energy = w_energy = 0.0
-    for word in range(1, n // SAMPLES_PER_WORD - 4):
+    for word in range(1, n // SAMPLES_PER_WORD - 5):
         y = obsc[8 * word:8 * word + 8]
-        w = refc[8 * word - lag + np.arange(8)]
+        w = refc[8 * word - lag + np.arange(-1, 9)]
         for k, shift in enumerate((-1, 0, 1)):
-            corr[k] += np.sum(y[1:7] * np.conj(w[1 - shift:7 - shift]))
-        y_energy += np.sum(np.abs(y[1:7]) ** 2)
-        w_energy += np.sum(np.abs(w[1:7]) ** 2)
+            corr[k] += np.sum(y * np.conj(w[1 - shift:9 - shift]))
+        y_energy += np.sum(np.abs(y) ** 2)
+        w_energy += np.sum(np.abs(w[1:9]) ** 2)
     early, center, late = np.abs(corr) ** 2
     coherent = max(early, center, late) / (y_energy * w_energy) * 32768 / coherence
     if not coherent > 1:
@@ -1870,6 +1876,96 @@ def test_slip_largest_lag(sim, workdir, rng):
     return "slip on the largest lag, CAP_SLIP_COHERENCE 0.5, stored pattern: " + ", ".join(lines)
 
 
+# six tones (frequency of the sample rate, amplitude of full scale, phase in rad) and a PA with
+# memory whose difference frequencies fall near multiples of one eighth of the sample rate
+TONES = [(-0.035417309, 0.071521069, 6.245124691), (0.008751954, 0.045437105, 5.284177384),
+         (-0.081667563, 0.074568868, 1.594837567), (-0.018951693, 0.072337241, 3.134234511),
+         (0.009041272, 0.122994885, 2.282031722), (0.043631268, 0.113140833, 3.168300144)]
+TONE_PA = (-0.10 + 0.04j, 0.015 - 0.008j, 0.06 - 0.02j, -0.015 + 0.006j)
+
+
+def tone_case(sim, workdir, rng, step):
+    """Averaged capture of the six tones through the PA at a whole delay of 73 with D known."""
+    log2_n, log2_l = 10, 2
+    n, l_reps = 1 << log2_n, 1 << log2_l
+    delay, settle, cap_at = 73, 12, 5
+    limit = 3 if step else 0
+    clocks = (l_reps + limit) * (n // 2 + GAP_CLOCKS) + 300
+    index = np.arange(n)
+    tones = sum(a * np.exp(1j * (2 * np.pi * f * index + phase)) for f, a, phase in TONES)
+    entries, ref = ref_preload(tones)
+    x = ref / REF_FULL
+    a1, a2, b0, b1 = TONE_PA
+    before = np.roll(x, 1)
+    pa = x * (1 + a1 * np.abs(x) ** 2 + a2 * np.abs(x) ** 4) + before * (b0 + b1 * np.abs(before) ** 2)
+
+    stim = Stimulus(clocks)
+    playback_stimulus(stim, n, start=3, index0=0)
+    orx_from_playback(stim, pa, 1.0, delay, rng, noise_lsb=0.0)
+    if step:
+        later = Stimulus(clocks)
+        playback_stimulus(later, n, start=3, index0=0)
+        orx_from_playback(later, pa, 1.0, delay + 1, rng, noise_lsb=0.0)
+        reps, _, _, _ = model_averaged(stim, cap_at, n, 99, settle, 255, 0, None)
+        stim.orx[reps[2]["first"] - GAP_CLOCKS // 2:] = later.orx[reps[2]["first"] - GAP_CLOCKS // 2:]
+
+    rule = slip_rule(ref, delay)
+    reps, sums, counts, result = model_averaged(stim, cap_at, n, l_reps, settle, limit, 0, None, rule)
+    check(result is not None, "model has no outcome")
+    steady = reps[:2] if step else reps
+    ratios = []
+    for rep in steady:
+        power, _, _ = slip_measure(stim, rep["first"], rep["start_index"], sums, ref, delay)
+        comb, _, _ = slip_sums(stim, rep["first"], rep["start_index"], sums, ref, delay, range(1, 7), n // 8 - 5)
+        check(np.argmax(power) == 1 and np.argmax(comb) != 1,
+              f"stimulus: lag powers {power / power[1]} over whole words, {comb / comb[1]} over positions 1 to 6")
+        ratios.append((power / power[1], comb / comb[1]))
+    if step:
+        check(result[0] == "fail" and result[3] == SLIP and [bool(r["reasons"]) for r in reps[:2]] == [False, False],
+              f"model expects {result} with reasons {[r['reasons'] for r in reps]}")
+    else:
+        check(result[0] == "done" and counts == [0, 0, 0, 0], f"model expects {result} {counts}")
+
+    stim.write(workdir / "stim.hex")
+    write_preload(workdir / "preload.hex", entries)
+    run_sim(sim, workdir, "slip_tones", {
+        "log2_n": log2_n, "log2_l": log2_l, "mode": 1, "clocks": clocks, "cap_at": cap_at,
+        "settle": settle, "watchdog": 100000, "limit": limit, "blank": 0, "delay": delay,
+        "frac": 0, "known": 1, "preload": len(entries), "dump": 0 if step else n // 8})
+    events = read_events(workdir)
+    base = events["base"]
+    if step:
+        check(not events["done"] and len(events["fail"]) == 1, f"done {events['done']} fail {events['fail']}")
+        clock, err, reason = events["fail"][0]
+        check((clock - base, err, reason) == result[1:], f"fail {(clock - base, err, reason)} expected {result[1:]}")
+        kept = list(counts)
+        kept[SLIP] -= 1
+        check(events["decide"][-1][1:5] == kept, f"reject counts {events['decide'][-1][1:5]}, model {counts}")
+    else:
+        check(len(events["done"]) == 1 and not events["fail"] and events["done"][0][0] - base == result[1],
+              f"done {events['done']} fail {events['fail']}, model done at {result[1]},"
+              f" reject counts {events['decide'][-1][1:5] if events['decide'] else None}")
+        compare_obs(read_dump(workdir, n // 8), events["end"][1], sums, n, workdir.name)
+    check_grants(workdir)
+    return counts, ratios
+
+
+def test_slip_tones(sim, workdir, rng):
+    """Six tones whose products alias into sums taken over positions 1 to 6 of each word.
+
+    Those sums put the lag maximum of every clean repetition off lag 0, the whole-word sums
+    keep it there, and a one-sample step is still rejected."""
+    lines = []
+    for step in (False, True):
+        sub = workdir / ("step" if step else "steady")
+        sub.mkdir(parents=True, exist_ok=True)
+        counts, ratios = tone_case(sim, sub, rng, step)
+        whole, comb = ratios[0]
+        lines.append(f"{sub.name}: {counts[SLIP]} slips, first repetition Q(-1):Q(0):Q(1) "
+                     f"{whole[0]:.3f}:1:{whole[2]:.3f} (positions 1 to 6 {comb[0]:.3f}:1:{comb[2]:.3f})")
+    return "six tones at D = 73: " + ", ".join(lines)
+
+
 TESTS = {
     "slots": test_slots,
     "averaged": test_averaged,
@@ -1894,6 +1990,7 @@ TESTS = {
     "reference_chain": test_reference_chain,
     "identify_again": test_identify_again,
     "slip_largest_lag": test_slip_largest_lag,
+    "slip_tones": test_slip_tones,
 }
 
 ALIGN_TESTS = {
