@@ -691,6 +691,13 @@ changes.
      - the reject count of ``u_capture`` to ``o_cap_reason`` through a compare
      - before the latest changes
      - excluded
+   * - ``obs_slip``
+     - ``ozk_obs_slip``
+     - 107,100
+     - +1,524.8 ps
+     - ``right_r`` to ``product_r``, a 16 x 16 product of the correlation
+     - 142e517
+     - timed
    * - ``capture_mem``
      - ``ozk_capture_mem``
      - 37,409
@@ -782,7 +789,7 @@ smallest margin is +1,009.7 ps, in the observation unit, whose row predates
 its latest changes and excludes the reset paths. Of the rows with the reset
 timed the smallest is +1,015.8 ps, in the register block, and the worst reset
 paths of these rows have +1,595.8 ps (``regs``, to ``o_pslverr``, which the
-reset gates), +1,987.1 ps (``seq``), +2,021.9 ps (``bin_fit``), +2,064.4 ps
+reset gates), +1,987.1 ps (``seq``), +2,163.1 ps (``obs_slip``), +2,021.9 ps (``bin_fit``), +2,064.4 ps
 (``bank_mgr``), +2,074.2 ps (``lut_gen``), +2,091.9 ps (``ilc``), +2,216.8 ps
 (``capture_mem``), +1,993.4 ps (``solver``) and
 +2,261.9 ps (``corr_lane``). The Small-cell units are listed under
@@ -793,8 +800,8 @@ across the unit boundaries (see Full build). A check with ``check_setup`` in
 OpenSTA found no unclocked or unconstrained endpoint in the units without a
 black box, nor in ``corr_tile_shell`` and ``correlator`` with their models.
 
-The ILC engine, the bin fitter, the solver, the capture memory and the
-observation unit are above 40,000 cells and were timed at full size, because
+The ILC engine, the bin fitter, the solver, the capture memory, the
+observation unit and its slip check are above 40,000 cells and were timed at full size, because
 their synthesis finished in reasonable time. The correlator tile is timed at
 full size in two parts, one lane alone (``corr_lane``) and the tile with the
 lane model in each of its 64 lanes (``corr_tile_shell``), which take minutes.
