@@ -886,7 +886,11 @@ simulation supplies only the observed values. Every grant, request and read
 of every client is logged and checked against the slot map, the read latency,
 the contents of a memory model and the 11-clock background bound. A grant to
 either capture client, or a pair on ``o_rep``, while ``o_cap_busy`` is low
-fails the test.
+fails the test. Every run of one capture in the slip cases (``slip_sum``,
+``slip_ref``, ``slip_clean``, ``slip_whole``, ``live_slip`` and
+``slip_tones``) also compares the sums C(-1), C(0), C(1), Ey and Ew that the
+decision takes on the last pair of every repetition and live shot with the
+model's, which must be equal.
 The RAM wrapper is tested on its macro tiling by ``make test-observation_ram``
 with behavioral stand-ins for the fakeram macros, which scramble their output
 on every clock without an access.

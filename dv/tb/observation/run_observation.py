@@ -178,12 +178,15 @@ def run_sim(sim, workdir, test, args):
 def read_events(workdir):
     events = {"done": [], "fail": [], "decide": [], "first": [], "base": None, "end": None,
               "cond_start": None, "align_start": None, "align": [], "search": [], "again": None,
-              "busy": [], "rep_idle": []}
+              "busy": [], "rep_idle": [], "sums": []}
     for line in (workdir / "events.txt").read_text().split("\n"):
         fields = line.split()
         if not fields:
             continue
-        values = [int(v) for v in fields[1:]]
+        if fields[0] == "sums":
+            values = [int(fields[1])] + [signed(int(v, 16), 48) for v in fields[2:]]
+        else:
+            values = [int(v) for v in fields[1:]]
         if fields[0] in ("base", "cond_start", "align_start", "again"):
             events[fields[0]] = values[0]
         elif fields[0] == "end":
@@ -363,11 +366,16 @@ def slip_measure(stim, t0, start_index, sums, ref, delay):
     Words 1 to N/8 - 6 of the repetition take part with all eight ORx samples, each
     correlated with the window from one sample before the word to one sample after it. The
     window is REF(index - D) once D is known, else the committed sum cut to its top 16 bits."""
+    corr, y_energy, w_energy = whole_word_sums(stim, t0, start_index, sums, ref, delay)
+    return np.abs(corr) ** 2, y_energy, w_energy
+
+
+def whole_word_sums(stim, t0, start_index, sums, ref, delay):
     return slip_sums(stim, t0, start_index, sums, ref, delay, range(8), len(sums) // SAMPLES_PER_WORD - 6)
 
 
 def slip_sums(stim, t0, start_index, sums, ref, delay, positions, last_word):
-    """Lag powers and energies over the given positions of words 1 to last_word."""
+    """C(-1), C(0), C(1) and the two energies over the given positions of words 1 to last_word."""
     n = len(sums)
     positions = np.asarray(positions)
     corr = np.zeros(3, complex)
@@ -385,21 +393,40 @@ def slip_sums(stim, t0, start_index, sums, ref, delay, positions, last_word):
             corr[k] += np.sum(y[positions] * np.conj(w[positions + 1 - lag]))
         y_energy += np.sum(np.abs(y[positions]) ** 2)
         w_energy += np.sum(np.abs(w[positions + 1]) ** 2)
-    return np.abs(corr) ** 2, y_energy, w_energy
+    return corr, y_energy, w_energy
 
 
-def slip_rule(ref=None, delay=0, coherence=0x4000, pattern=(1.0, 1.0, 1.0)):
-    """Slip decision of a repetition, in floating point from the sample-level definition."""
+def slip_rule(ref=None, delay=0, coherence=0x4000, pattern=(1.0, 1.0, 1.0), log=None):
+    """Slip decision of a repetition, in floating point from the sample-level definition.
+
+    With a log, the sums of every repetition are appended to it with the clock of its last
+    pair on o_rep. The sums are integers well below 2^53, so they are exact."""
     def decide(stim, t0, start_index, sums, accepted):
+        last = t0 + len(sums) // 2
         if ref is None and accepted == 0:
+            if log is not None:
+                log.append((last, np.zeros(3, complex), 0.0, 0.0))
             return False
-        power, y_energy, w_energy = slip_measure(stim, t0, start_index, sums, ref, delay)
+        corr, y_energy, w_energy = whole_word_sums(stim, t0, start_index, sums, ref, delay)
+        if log is not None:
+            log.append((last, corr, y_energy, w_energy))
+        power = np.abs(corr) ** 2
         if not max(power) > coherence / 32768 * y_energy * w_energy:
             return False
         early, center, late = power
         return bool(late ** 2 * pattern[0] > center ** 2 * pattern[2]
                     or early ** 2 * pattern[2] > center ** 2 * pattern[0])
     return decide
+
+
+def check_slip_sums(events, base, log, label):
+    """Slip sums of the unit on the last pair of every repetition, against the model exactly."""
+    check(len(events["sums"]) == len(log), f"{label}: {len(events['sums'])} repetitions ended, model {len(log)}")
+    for (clock, *values), (last, corr, y_energy, w_energy) in zip(events["sums"], log):
+        expected = [int(part) for c in corr for part in (c.real, c.imag)] + [int(y_energy), int(w_energy)]
+        check(clock - base == last and values == expected,
+              f"{label}: slip sums {values} at clock {clock - base}, model {expected} at {last}")
+    return len(log)
 
 
 def live_samples(stim, t0, n, delay):
@@ -926,7 +953,8 @@ def slip_case(sim, workdir, rng, known):
     gain = 0.6 * np.exp(0.9j)
     stim, entries, ref, clocks = stepped_stimulus(rng, n, delay, frac, gain)
     cap_at = 10
-    rule = slip_rule(ref if known else None, delay)
+    log = []
+    rule = slip_rule(ref if known else None, delay, log=log)
     reps, sums, counts, result = model_averaged(stim, cap_at, n, l_reps, settle, limit, 0, None, rule)
     check(result is not None and result[0] == "fail" and result[3] == SLIP
           and [bool(r["reasons"]) for r in reps[:2]] == [False, False],
@@ -947,6 +975,7 @@ def slip_case(sim, workdir, rng, known):
     before[SLIP] -= 1
     check(events["decide"][-1][1:5] == before, f"reject counts {events['decide'][-1][1:5]} before the last,"
           f" expected {before}")
+    check_slip_sums(events, events["base"], log, workdir.name)
     check_grants(workdir)
     return counts
 
@@ -1122,7 +1151,8 @@ def steady_slip_case(sim, workdir, rng, name, plant_delay, delay, frac_word, cen
     playback_stimulus(stim, n, start=3, index0=40)
     orx_from_playback(stim, ref / REF_FULL, 0.9 * np.exp(-2.0j), plant_delay, rng, noise_lsb=2.0)
     cap_at = 5
-    rule = slip_rule(ref, centre)
+    log = []
+    rule = slip_rule(ref, centre, log=log)
     reps, sums, counts, result = model_averaged(stim, cap_at, n, l_reps, settle, 0, 0, None, rule)
     check(result is not None and result[0] == "done", f"model {result} {counts}")
     stim.write(workdir / "stim.hex")
@@ -1135,6 +1165,7 @@ def steady_slip_case(sim, workdir, rng, name, plant_delay, delay, frac_word, cen
     check(len(events["done"]) == 1 and events["done"][0][0] - events["base"] == result[1],
           f"done {events['done']} fail {events['fail']}")
     compare_obs(read_dump(workdir, n // 8), events["end"][1], sums, n, name)
+    check_slip_sums(events, events["base"], log, name)
     check_grants(workdir)
     return l_reps, n
 
@@ -1195,10 +1226,11 @@ def live_slip_decision(ref, obs, lag, coherence, pattern):
         w_energy += np.sum(np.abs(w[1:9]) ** 2)
     early, center, late = np.abs(corr) ** 2
     coherent = max(early, center, late) / (y_energy * w_energy) * 32768 / coherence
+    raw = (corr, y_energy, w_energy)
     if not coherent > 1:
-        return False, coherent
+        return False, coherent, raw
     return bool(late ** 2 * pattern[0] > center ** 2 * pattern[2]
-                or early ** 2 * pattern[2] > center ** 2 * pattern[0]), coherent
+                or early ** 2 * pattern[2] > center ** 2 * pattern[0]), coherent, raw
 
 
 def model_live(stim, cap_at, n, delay, limit, lag, coherence=0x4000, pattern=(1.0, 1.0, 1.0), checked=True):
@@ -1212,8 +1244,10 @@ def model_live(stim, cap_at, n, delay, limit, lag, coherence=0x4000, pattern=(1.
         last_orx = t0 + wait + n // 2 - 1
         decide = last_orx + 1 + DECIDE_DELAY
         ref, obs = live_samples(stim, t0, n, delay)
-        slipped, coherent = live_slip_decision(ref, obs, lag, coherence, pattern) if checked else (False, 0.0)
-        shots.append({"first": t0 + wait + 1, "slip": slipped, "coherent": coherent, "ref": ref, "obs": obs})
+        unchecked = (False, 0.0, (np.zeros(3, complex), 0.0, 0.0))
+        slipped, coherent, raw = live_slip_decision(ref, obs, lag, coherence, pattern) if checked else unchecked
+        shots.append({"first": t0 + wait + 1, "slip": slipped, "coherent": coherent, "ref": ref, "obs": obs,
+                      "sums": (t0 + wait + n // 2,) + raw})
         if not slipped:
             return ("done", decide + 1), counts, shots
         counts[SLIP] += 1
@@ -1262,6 +1296,7 @@ def live_slip_case(sim, workdir, rng, delay, frac, plant_delay, signal=True):
         "frac": int(round(frac * 65536)), "known": 1, "dump": n // 8})
     events = read_events(workdir)
     check_live(workdir, events, events["base"], expected, counts, shots, n, workdir.name)
+    check_slip_sums(events, events["base"], [shot["sums"] for shot in shots], workdir.name)
     check_grants(workdir)
     return expected[0], counts, min(shot["coherent"] for shot in shots)
 
@@ -1909,14 +1944,16 @@ def tone_case(sim, workdir, rng, step):
         reps, _, _, _ = model_averaged(stim, cap_at, n, 99, settle, 255, 0, None)
         stim.orx[reps[2]["first"] - GAP_CLOCKS // 2:] = later.orx[reps[2]["first"] - GAP_CLOCKS // 2:]
 
-    rule = slip_rule(ref, delay)
+    log = []
+    rule = slip_rule(ref, delay, log=log)
     reps, sums, counts, result = model_averaged(stim, cap_at, n, l_reps, settle, limit, 0, None, rule)
     check(result is not None, "model has no outcome")
     steady = reps[:2] if step else reps
     ratios = []
     for rep in steady:
         power, _, _ = slip_measure(stim, rep["first"], rep["start_index"], sums, ref, delay)
-        comb, _, _ = slip_sums(stim, rep["first"], rep["start_index"], sums, ref, delay, range(1, 7), n // 8 - 5)
+        corr, _, _ = slip_sums(stim, rep["first"], rep["start_index"], sums, ref, delay, range(1, 7), n // 8 - 5)
+        comb = np.abs(corr) ** 2
         check(np.argmax(power) == 1 and np.argmax(comb) != 1,
               f"stimulus: lag powers {power / power[1]} over whole words, {comb / comb[1]} over positions 1 to 6")
         ratios.append((power / power[1], comb / comb[1]))
@@ -1946,6 +1983,7 @@ def tone_case(sim, workdir, rng, step):
               f"done {events['done']} fail {events['fail']}, model done at {result[1]},"
               f" reject counts {events['decide'][-1][1:5] if events['decide'] else None}")
         compare_obs(read_dump(workdir, n // 8), events["end"][1], sums, n, workdir.name)
+    check_slip_sums(events, base, log, workdir.name)
     check_grants(workdir)
     return counts, ratios
 

@@ -244,6 +244,16 @@ module tb_observation;
       if (rep_first) begin
         $fwrite(event_file, "first %0d %0d\n", cycle, rep_index);
       end
+      // slip sums as the decision takes them, C(-1), C(0), C(1) as real and imaginary, Ey, Ew
+      if (rep_last) begin
+        $fwrite(event_file, "sums %0d", cycle);
+        for (int phase = 0; phase < 4; phase++) begin
+          for (int part = 1; part >= 0; part--) begin
+            $fwrite(event_file, " %h", dut.u_slip.acc[phase][part]);
+          end
+        end
+        $fwrite(event_file, "\n");
+      end
       if (cond.valid) begin
         $fwrite(cond_file, "%0d %0d %0d %0d %0d %h %h %h\n", cycle, cond.first, cond.last,
                 cond.use_sample, cond.index, cond.ref_pair, cond.play_pair, cond.obs_pair);
