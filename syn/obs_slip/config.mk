@@ -1,6 +1,5 @@
-# Slip check of the observation unit, timed on its own because the whole unit
-# takes over an hour to synthesize. The module has no parameters, and the
-# Small-cell build uses it unchanged.
+# The slip check is timed alone, because the whole observation unit takes
+# over an hour. It has no parameters, so this run stands for both builds.
 UNIT_TOP = ozk_obs_slip
 UNIT_SOURCES = \
   ozk_pkg.sv \
