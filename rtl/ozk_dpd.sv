@@ -118,6 +118,7 @@ module ozk_dpd
   cap_cfg_t cap_cfg;
   solver_cfg_t solver_cfg;
   align_t [CHAINS-1:0] align;
+  loop_gain_t [CHAINS-1:0] loop_jmax;
   logic [15:0] margin;
   logic [31:0] timer_interval;
   logic auto_track;
@@ -210,6 +211,7 @@ module ozk_dpd
       .o_cap_cfg        (cap_cfg),
       .o_solver_cfg     (solver_cfg),
       .o_align          (align),
+      .o_loop_jmax      (loop_jmax),
       .o_margin         (margin),
       .o_strobe_timeout (strobe_timeout),
       .o_timer_interval (timer_interval),
@@ -650,6 +652,15 @@ module ozk_dpd
   assign o_orx_sel = orx_sel;
 
   // ILC engine
+  loop_gain_t job_loop_jmax;
+
+  always_comb begin
+    job_loop_jmax = loop_jmax[0];
+    for (int c = 0; c < CHAINS; c++) begin
+      if (job_chain == CHAIN_W'(c)) job_loop_jmax = loop_jmax[c];
+    end
+  end
+
   /* verilator lint_off UNUSEDSIGNAL */
   // steps and halvings are status the registers do not map yet
   logic [STEP_W-1:0] step_used;
@@ -700,6 +711,7 @@ module ozk_dpd
       .i_gain_extremes_valid(gain_extremes_valid),
       .i_jmin               (jmin),
       .i_jmax               (jmax),
+      .i_loop_jmax          (job_loop_jmax),
       .o_auto_step          (auto_step),
       .o_auto_step_valid    (auto_step_valid)
   );

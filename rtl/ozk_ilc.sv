@@ -49,6 +49,7 @@ module ozk_ilc
     input logic i_gain_extremes_valid,
     input loop_gain_t i_jmin,
     input loop_gain_t i_jmax,
+    input loop_gain_t i_loop_jmax,
     output logic [STEP_W-1:0] o_auto_step,
     output logic o_auto_step_valid
 );
@@ -112,6 +113,7 @@ module ozk_ilc
       .i_auto_step       (o_auto_step),
       .i_auto_known      (auto_known),
       .i_auto_busy       (auto_busy),
+      .i_loop_jmax       (i_loop_jmax),
       .o_cond_start      (o_cond_start),
       .o_cond_play_buffer(o_cond_play_buffer),
       .o_cond_log2_n     (o_cond_log2_n),
@@ -138,6 +140,12 @@ module ozk_ilc
   endproperty
   a_done_or_fail :
   assert property (p_done_or_fail);
+
+  property p_diverged_after_halving;
+    @(posedge i_clk) disable iff (!i_rst_n) o_pass_fail && o_pass_err == ERR_DIVERGED |-> o_halvings != '0;
+  endproperty
+  a_diverged_after_halving :
+  assert property (p_diverged_after_halving);
 
   property p_switch_after_update;
     @(posedge i_clk) disable iff (!i_rst_n) switch_buffer |-> o_pass_done;

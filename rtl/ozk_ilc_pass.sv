@@ -20,6 +20,7 @@ module ozk_ilc_pass
     input logic [STEP_W-1:0] i_auto_step,
     input logic i_auto_known,
     input logic i_auto_busy,
+    input loop_gain_t i_loop_jmax,
 
     output logic o_cond_start,
     output cap_mem_e o_cond_play_buffer,
@@ -53,6 +54,8 @@ module ozk_ilc_pass
   localparam int TAG_W = 1 + CAP_INDEX_W;
   localparam int ERROR_MAX = 2 ** (ADAPT_W - 1) - 1;
   localparam int FIRST_CHECKED_ITERATION = 2;
+  localparam int STEP_FRAC_BITS = 13;
+  localparam int BOUND_W = STEP_W + LOOP_GAIN_W;
   localparam int STREAM_WATCHDOG = 256;
   localparam int WATCHDOG_W = $clog2(STREAM_WATCHDOG);
 
@@ -89,6 +92,7 @@ module ozk_ilc_pass
   logic [STEP_W-1:0] rho_r;
   logic [MAG_W-1:0] threshold_r;
   logic [MAG_W-1:0] pa_max_r;
+  loop_gain_t loop_jmax_r;
 
   logic step_wait;
   logic take_auto;
@@ -113,6 +117,7 @@ module ozk_ilc_pass
       rho_r <= i_cfg.rho;
       threshold_r <= i_cfg.amp_threshold;
       pa_max_r <= i_cfg.pa_max;
+      loop_jmax_r <= i_loop_jmax;
     end else if (take_auto) begin
       gamma_r <= i_auto_step;
     end
@@ -161,6 +166,26 @@ module ozk_ilc_pass
       if (kind_r == PASS_UPDATE)
         run_step_r <= gain_law_r ? beta_r >> halvings_r : gamma_r >> halvings_r;
       else run_step_r <= gamma_r;
+    end
+  end
+
+  // step bound, step * jmax > init_gain << 13, settled two clocks into the stream
+  logic bound_applies_r;
+  logic [BOUND_W-1:0] bound_product_r;
+  logic bound_exceeded_r;
+
+  always_ff @(posedge i_clk) begin
+    bound_product_r <= law_gamma_r * loop_jmax_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bound_applies_r  <= 1'b0;
+      bound_exceeded_r <= 1'b0;
+    end else begin
+      if (state_r == STATE_START)
+        bound_applies_r <= kind_r == PASS_UPDATE && !gain_law_r && loop_jmax_r != '0;
+      bound_exceeded_r <= bound_applies_r && bound_product_r > (BOUND_W'(init_gain_r) << STEP_FRAC_BITS);
     end
   end
 
@@ -376,6 +401,7 @@ module ozk_ilc_pass
   logic diverged;
   logic lower;
   logic checked;
+  logic detected;
   logic keep_reference;
   logic reference_doubled;
 
@@ -397,10 +423,11 @@ module ozk_ilc_pass
   );
 
   assign checked = kind_r == PASS_UPDATE && iteration_r >= ILC_ITER_W'(FIRST_CHECKED_ITERATION) && reference_valid_r;
+  assign detected = bound_exceeded_r || (checked && diverged);
 
-  // smallest norm since iteration 2, or the norm that tripped a halving
+  // smallest norm since iteration 2, or the norm of a detecting pass
   assign keep_reference = kind_r == PASS_UPDATE
-      && (!checked || diverged || lower || iteration_r == ILC_ITER_W'(FIRST_CHECKED_ITERATION));
+      && (!checked || detected || lower || iteration_r == ILC_ITER_W'(FIRST_CHECKED_ITERATION));
 
   // E(1) is stored doubled because u(1) holds none of the ORx noise that the
   // step feeds into u(2), so a stable loop can raise E(2) to almost 5 * E(1)
@@ -456,11 +483,11 @@ module ozk_ilc_pass
             o_err_norm <= error_norm;
             o_ref_norm <= ref_norm;
             if (kind_r == PASS_UPDATE || kind_r == PASS_TRACK) o_step_used <= run_step_r;
-            if (checked && diverged && halvings_r != '0) begin
+            if (detected && halvings_r != '0) begin
               state_r <= STATE_IDLE;
               o_fail  <= 1'b1;
               o_err   <= ERR_DIVERGED;
-            end else if (checked && diverged) begin
+            end else if (detected) begin
               state_r <= STATE_START;
               halvings_r <= halvings_r + 1'b1;
             end else begin
@@ -591,6 +618,27 @@ module ozk_ilc_pass
       pairs_out_r <= pairs_out_r + (CAP_INDEX_W + 1)'(law_valid);
     end
   end
+
+  // the bound has seen the step of this run before the pass ends
+  logic [1:0] bound_age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || state_r == STATE_START) bound_age_r <= '0;
+    else if (bound_age_r != 2'd3) bound_age_r <= bound_age_r + 1'b1;
+  end
+
+  property p_bound_settled;
+    @(posedge i_clk) disable iff (!i_rst_n) state_r == STATE_CHECK |-> bound_age_r >= 2'd2;
+  endproperty
+  a_bound_settled :
+  assert property (p_bound_settled);
+
+  property p_bound_linear_update;
+    @(posedge i_clk) disable iff (!i_rst_n) state_r == STATE_CHECK && bound_exceeded_r |->
+      kind_r == PASS_UPDATE && !gain_law_r && loop_jmax_r != '0;
+  endproperty
+  a_bound_linear_update :
+  assert property (p_bound_linear_update);
 
   property p_nothing_lost;
     @(posedge i_clk) disable iff (!i_rst_n) stream_done |-> pairs_in_r == pairs_out_r;

@@ -24,6 +24,7 @@ module ozk_regs
     output cap_cfg_t o_cap_cfg,
     output solver_cfg_t o_solver_cfg,
     output align_t [CHAINS-1:0] o_align,
+    output loop_gain_t [CHAINS-1:0] o_loop_jmax,
     output logic [15:0] o_margin,
     output logic [31:0] o_strobe_timeout,
     output logic [31:0] o_timer_interval,
@@ -253,6 +254,7 @@ module ozk_regs
         .o_config_clear  (chain_config_clear[c]),
         .o_peak_limit    (o_peak_limit[c]),
         .o_align         (o_align[c]),
+        .o_loop_jmax     (o_loop_jmax[c]),
         .o_branch_cfg    (o_branch_cfg[c]),
         .o_coeff_map     (o_coeff_map[c])
     );

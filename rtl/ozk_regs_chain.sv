@@ -43,6 +43,7 @@ module ozk_regs_chain
     output logic o_config_clear,
     output mag_t o_peak_limit,
     output align_t o_align,
+    output loop_gain_t o_loop_jmax,
     output branch_cfg_t [BRANCHES-1:0] o_branch_cfg,
     output coeff_map_t [COEFFS-1:0] o_coeff_map
 );
@@ -296,6 +297,7 @@ module ozk_regs_chain
 
   assign o_peak_limit = peak_limit_r;
   assign o_align = align_r;
+  assign o_loop_jmax = jmax_r;
   assign o_branch_cfg = branch_cfg_r;
   assign o_coeff_map = coeff_map_r;
 
