@@ -479,20 +479,19 @@ module ozk_ilc_pass
         end
 
         STATE_CHECK: begin
-          if (ending) begin
+          if (ending && detected && halvings_r == '0) begin
+            state_r <= STATE_START;
+            halvings_r <= halvings_r + 1'b1;
+          end else if (ending) begin
+            state_r <= STATE_IDLE;
             o_err_norm <= error_norm;
             o_ref_norm <= ref_norm;
             if (kind_r == PASS_UPDATE || kind_r == PASS_TRACK) o_step_used <= run_step_r;
-            if (detected && halvings_r != '0) begin
-              state_r <= STATE_IDLE;
-              o_fail  <= 1'b1;
-              o_err   <= ERR_DIVERGED;
-            end else if (detected) begin
-              state_r <= STATE_START;
-              halvings_r <= halvings_r + 1'b1;
+            if (detected) begin
+              o_fail <= 1'b1;
+              o_err  <= ERR_DIVERGED;
             end else begin
-              state_r <= STATE_IDLE;
-              o_done  <= 1'b1;
+              o_done <= 1'b1;
               if (kind_r == PASS_UPDATE) begin
                 o_switch <= 1'b1;
                 reference_valid_r <= 1'b1;
