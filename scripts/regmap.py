@@ -40,7 +40,7 @@ reg(G,0x030,"ILC_CTRL","ILC control, latched at job start.",[
 reg(G,0x034,"ILC_STEP","Learning step of the instantaneous-gain law.",[
  (15,0,"STEP","RW","0x2000","Step beta of the instantaneous-gain law, unsigned Q3.13 (1.0 is 0x2000). The linear-law step gamma is the chain's CH_ALIGN_STEP.")])
 reg(G,0x038,"ILC_RHO","Divergence factor.",[
- (15,0,"RHO","RW","0x3000","Divergence factor rho, unsigned Q4.12 (1.0 is 0x1000).")])
+ (15,0,"RHO","RW","0x2000","Divergence factor rho, unsigned Q4.12 (1.0 is 0x1000).")])
 reg(G,0x03C,"ILC_INIT_GAIN","Initial input scale.",[
  (15,0,"INIT_GAIN","RW","0x2000","1/gavg for u1 = yd/gavg, unsigned Q3.13 (1.0 is 0x2000).")])
 reg(G,0x040,"ILC_AMP_THRESHOLD","Amplitude threshold of the gain law and of the loop gain extremes.",[
