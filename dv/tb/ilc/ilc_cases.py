@@ -3,8 +3,8 @@
 
 The expected values come from the arithmetic of the ILC engine document:
 exact integer models for the linear law, the clip, the tracking pass, the
-norms and the automatic step, and a floating-point model with a stated
-tolerance for the gain law.
+norms, the divergence checks and the automatic step, and a floating-point
+model with a stated tolerance for the gain law.
 """
 import argparse
 import math
@@ -111,6 +111,11 @@ def diverged(error_total, prev_total, rho):
     return left > right
 
 
+def bound_exceeded(step, jmax, init_gain):
+    """Step bound of the linear law, step * jmax > init_gain << 13, left out for a zero Jmax."""
+    return jmax != 0 and step * jmax > init_gain << 13
+
+
 def plant(u_i, u_q, rng, noise, extra=0.0):
     u = (u_i + 1j * u_q) / 65536.0
     drive = 1.6 * u
@@ -146,6 +151,7 @@ class Case:
         self.reference = None
         self.halvings = 0
         self.step_used = 0
+        self.last = {}
         n_max = 8192
         ref = 0.25 * (self.rng.standard_normal(n_max) + 1j * self.rng.standard_normal(n_max)) / math.sqrt(2)
         peaks = self.rng.choice(n_max, 40, replace=False)
@@ -161,13 +167,18 @@ class Case:
         return self.ref_i[:n] << 1, self.ref_q[:n] << 1
 
     def run(self, kind, iteration, src, dst, log2_n, cfg, obs, use=None, preload=False, mode=MODE_AVERAGED,
-            auto=None):
+            auto=None, jmax=GAIN_ONE, abort=0):
+        """One pass. jmax is i_loop_jmax on the start clock. abort 1 or 2 stops the
+        pass in its first or second run before it is run in full."""
         n = 1 << log2_n
         yd_i, yd_q = self.yd(n)
         if use is None:
             use = np.ones(n, dtype=np.int64)
         obs_i, obs_q = obs
         gamma, beta, rho = cfg["gamma"], cfg["beta"], cfg["rho"]
+        if abort:
+            self.halvings = 0
+            self.reference = None
         if kind == PASS_UPDATE and iteration <= 1:
             self.halvings = 0
             self.reference = None
@@ -182,22 +193,34 @@ class Case:
 
         fail = False
         runs = 1
-        # the reference is 2 E(1), then E(2), then the smallest norm since or the norm of a halving
+        # Both checks run on every run of an update pass. The reference is 2 E(1),
+        # then E(2), then the smallest norm since or the norm of a detecting pass,
+        # and a rerun of iteration 1 sets 2 E(1) again.
         checked = kind == PASS_UPDATE and iteration >= 2 and self.reference is not None
-        if checked and diverged(err_total, self.reference, rho):
+        bounded = kind == PASS_UPDATE and not cfg["gain_law"]
+        bound_first = bounded and bound_exceeded(gamma >> self.halvings, jmax, cfg["init_gain"])
+        error_first = checked and diverged(err_total, self.reference, rho)
+        bound_rerun = error_rerun = False
+        if bound_first or error_first:
             if self.halvings:
                 fail = True
             else:
                 self.halvings = 1
                 runs = 2
-                fail = diverged(err_total, err_total, rho)
-            self.reference = err_total
+                bound_rerun = bounded and bound_exceeded(gamma >> 1, jmax, cfg["init_gain"])
+                error_rerun = checked and diverged(err_total, err_total, rho)
+                fail = bound_rerun or error_rerun
+            self.reference = 2 * err_total if iteration <= 1 else err_total
         elif kind == PASS_UPDATE and iteration <= 1:
             self.reference = 2 * err_total
         elif checked and iteration >= 3:
             self.reference = min(self.reference, err_total)
         elif kind == PASS_UPDATE:
             self.reference = err_total
+        self.last = dict(bound=bound_first, error=error_first, bound_rerun=bound_rerun,
+                         error_rerun=error_rerun, runs=runs, fail=fail, err=err_total)
+        # i_loop_jmax after the start clock, chosen to flip the first decision
+        jmax_after = 0 if bound_first else STEP_MAX
 
         h = self.halvings if kind == PASS_UPDATE else 0
         step_used = self.step_used
@@ -271,8 +294,14 @@ class Case:
             fields += [0, 0, 0, 0, gamma]
         else:
             fields += [1, int(auto["gains"]), auto.get("jmin", 0), auto.get("jmax", 0), auto["register"]]
+        fields += [jmax, jmax_after, abort]
         self.passes.append(fields)
         return fail
+
+    def expect(self, **flags):
+        """Checks that the last pass meets the case it was written for."""
+        for key, value in flags.items():
+            assert self.last[key] == value, (len(self.passes) - 1, key, self.last)
 
     def finish(self, abort_rows, gain_pairs):
         with open(os.path.join(self.out, "passes.txt"), "w") as handle:
@@ -389,7 +418,7 @@ def main():
     # self-contained rows replayed after every abort: init, update, nmse, track
     abort_rows = [0, 10, 9, 8]
 
-    # Rho at its reset value of 3.0. Iteration 2 at 4.5 E(1) passes against
+    # Rho at 3.0. Iteration 2 at 4.5 E(1) passes against
     # 2 rho E(1) and sets the reference, twice that passes and lowers nothing,
     # four times it halves.
     reset_cfg = dict(cfg, rho=3 * RHO_ONE)
@@ -434,6 +463,110 @@ def main():
     u = case.buffers[MEM_PLAY1]
     case.run(PASS_UPDATE, 1, MEM_PLAY1, MEM_PLAY0, log2_n, auto_cfg, plant(*u, rng, noise),
              auto=dict(gains=True, jmin=jmin, jmax=jmax, register=3 * STEP_ONE * GAIN_ONE // jmax))
+
+    # Step bound. With the init gain at 0.625 and Jmax at 1.0 the bound is a
+    # step of 1.25 (10240), which the plant's small-signal gain of 1.6 also gives.
+    bound_cfg = dict(cfg, rho=2 * RHO_ONE)
+    bound_step = (bound_cfg["init_gain"] << 13) // GAIN_ONE
+    over_cfg = dict(bound_cfg, gamma=12000)
+    other = {MEM_PLAY0: MEM_PLAY1, MEM_PLAY1: MEM_PLAY0}
+
+    def update(iteration, src, cfg_, obs=None, **kwargs):
+        if obs is None:
+            obs = plant(*case.buffers[src], rng, noise)
+        case.run(PASS_UPDATE, iteration, src, other[src], log2_n, cfg_, obs, **kwargs)
+        return other[src]
+
+    # exceeded in iteration 1, halved, and the halved step converges
+    case.run(PASS_INIT, 0, MEM_PLAY1, MEM_PLAY0, log2_n, cfg, zero, mode=MODE_REFERENCE)
+    src = update(1, MEM_PLAY0, over_cfg)
+    case.expect(bound=True, runs=2, fail=False)
+    converging = [case.last["err"]]
+    for iteration in range(2, 6):
+        src = update(iteration, src, over_cfg)
+        case.expect(bound=False, error=False, runs=1)
+        converging.append(case.last["err"])
+    # down to the ORx noise floor and settled there
+    assert max(converging[1:]) < converging[0] / 3, converging
+    assert max(converging[1:]) < 1.1 * min(converging[1:]), converging
+
+    # equality is not exceeded, one LSB of Jmax above it halves in iteration 2,
+    # and a larger Jmax in iteration 3 exceeds the halved step and fails
+    edge_cfg = dict(bound_cfg, gamma=bound_step)
+    first = src
+    src = update(1, src, edge_cfg, preload=True)
+    case.expect(bound=False, runs=1)
+    src = update(2, src, edge_cfg, jmax=GAIN_ONE + 1)
+    case.expect(bound=True, error=False, runs=2, fail=False)
+    update(3, src, edge_cfg, jmax=STEP_MAX)
+    case.expect(bound=True, error=False, runs=1, fail=True)
+
+    # a step at twice the bound halves onto the bound and passes, one LSB more
+    # halves and fails in the same iteration
+    update(1, first, dict(bound_cfg, gamma=2 * bound_step + 1), preload=True)
+    case.expect(bound=True, bound_rerun=False, runs=2, fail=False)
+    update(1, first, dict(bound_cfg, gamma=2 * bound_step + 2), preload=True)
+    case.expect(bound=True, bound_rerun=True, runs=2, fail=True)
+
+    # a zero Jmax and the gain law leave the bound out
+    src = update(1, first, dict(bound_cfg, gamma=STEP_MAX), jmax=0, preload=True)
+    case.expect(bound=False, runs=1)
+    update(1, src, dict(gain_cfg, rho=2 * RHO_ONE, gamma=STEP_MAX), jmax=STEP_MAX)
+    case.expect(bound=False, runs=1)
+
+    # a bound detection, then an error check detection fails
+    src = update(1, first, over_cfg, preload=True)
+    case.expect(bound=True, runs=2)
+    obs_i, obs_q = plant(*case.buffers[src], rng, noise)
+    src = update(2, src, over_cfg, obs=(obs_i, obs_q))
+    update(3, src, over_cfg, obs=scale_error(case, obs_i, obs_q, log2_n, math.sqrt(3.0)))
+    case.expect(bound=False, error=True, runs=1, fail=True)
+
+    # an error check detection, then a bound detection from a larger Jmax fails
+    safe_cfg = dict(bound_cfg, gamma=8000)
+    src = update(1, first, safe_cfg, preload=True)
+    obs_i, obs_q = plant(*case.buffers[src], rng, noise)
+    src = update(2, src, safe_cfg, obs=(obs_i, obs_q))
+    case.expect(bound=False, error=False)
+    src = update(3, src, safe_cfg, obs=scale_error(case, obs_i, obs_q, log2_n, math.sqrt(3.0)))
+    case.expect(bound=False, error=True, runs=2, fail=False)
+    update(4, src, safe_cfg, jmax=STEP_MAX)
+    case.expect(bound=True, runs=1, fail=True)
+
+    # Automatic step of 1.0 against a Jmax of 1.6 with a register step below the
+    # bound, then a step of 0.5 with a register step far above it.
+    loop_jmax = int(1.6 * GAIN_ONE)
+    case.run(PASS_INIT, 0, MEM_PLAY0, MEM_PLAY1, log2_n, cfg, zero, mode=MODE_REFERENCE)
+    auto_cfg = dict(bound_cfg, gamma=auto_step(GAIN_ONE, GAIN_ONE))
+    src = update(1, MEM_PLAY1, auto_cfg, jmax=loop_jmax,
+                 auto=dict(gains=True, jmin=GAIN_ONE, jmax=GAIN_ONE, register=2000))
+    case.expect(bound=True, runs=2, fail=False)
+    assert not bound_exceeded(2000, loop_jmax, auto_cfg["init_gain"])
+    auto_cfg = dict(bound_cfg, gamma=auto_step(2 * GAIN_ONE, 2 * GAIN_ONE))
+    update(1, src, auto_cfg, jmax=loop_jmax,
+           auto=dict(gains=True, jmin=2 * GAIN_ONE, jmax=2 * GAIN_ONE, register=30000))
+    case.expect(bound=False, runs=1)
+    assert bound_exceeded(30000, loop_jmax, auto_cfg["init_gain"])
+
+    # An abort in the rerun of iteration 1, then one in iteration 2, which clears
+    # the halving, so the full step is bounded and halved again. Iteration 3
+    # keeps that halving and runs the error check.
+    src = update(1, MEM_PLAY1, over_cfg, preload=True, abort=2)
+    case.expect(bound=True, runs=2, fail=False)
+    src = update(2, src, over_cfg, abort=1)
+    case.expect(bound=True, error=False, runs=2, fail=False)
+    update(3, src, over_cfg)
+    case.expect(bound=False, error=False, runs=1)
+
+    # Rho at its reset value of 2.0 against 2 E(1), then E(2): iteration 2 at
+    # 3.8 E(1) passes, 1.9 times that passes and lowers nothing, 2.1 times it halves.
+    base_cfg = dict(bound_cfg)
+    case.run(PASS_UPDATE, 1, MEM_PLAY0, MEM_PLAY1, log2_n, base_cfg, (base_i, base_q), preload=True)
+    for iteration, scale in ((2, 3.8), (3, 3.8 * 1.9), (4, 3.8 * 2.1)):
+        src, dst = (MEM_PLAY1, MEM_PLAY0) if iteration % 2 == 0 else (MEM_PLAY0, MEM_PLAY1)
+        case.run(PASS_UPDATE, iteration, src, dst, log2_n, base_cfg,
+                 scale_error(case, base_i, base_q, log2_n, math.sqrt(scale)))
+        case.expect(bound=False, error=iteration == 4, runs=2 if iteration == 4 else 1, fail=False)
 
     # gain extremes for the step alone, with both saturating ends
     gain_pairs = [(GAIN_ONE, GAIN_ONE), (0, 0), (0, 1), (512, 512), (512, 513), (511, 513),

@@ -6,9 +6,9 @@ module ozk_tb_ilc;
   localparam int PASS_GAP = 80;
   localparam int SWITCH_LIMIT = 24;
   localparam int START_LIMIT = 16;
-  localparam int FIELDS = 27;
+  localparam int FIELDS = 30;
   localparam int GAIN_TOLERANCE = 4;
-  localparam int MAX_ROWS = 32;
+  localparam int MAX_ROWS = 64;
   localparam int MAX_GAINS = 64;
 
   // figures from the ILC engine document
@@ -67,6 +67,7 @@ module ozk_tb_ilc;
   logic gains_valid = 1'b0;
   loop_gain_t jmin = '0;
   loop_gain_t jmax = '0;
+  loop_gain_t loop_jmax = '0;
   logic [STEP_W-1:0] auto_step;
   logic auto_step_valid;
 
@@ -114,6 +115,7 @@ module ozk_tb_ilc;
       .i_gain_extremes_valid(gains_valid),
       .i_jmin               (jmin),
       .i_jmax               (jmax),
+      .i_loop_jmax          (loop_jmax),
       .o_auto_step          (auto_step),
       .o_auto_step_valid    (auto_step_valid)
   );
@@ -423,6 +425,7 @@ module ozk_tb_ilc;
   int last_halvings = 0;
   int stream_extra = 0;
   int auto_passes = 0;
+  int diverged_passes = 0;
 
   task automatic load_pass(int index, int fields[FIELDS], string dir);
     string prefix;
@@ -460,10 +463,13 @@ module ozk_tb_ilc;
     cfg.init_gain <= STEP_W'(fields[10]);
     cfg.amp_threshold <= MAG_W'(fields[11]);
     cfg.pa_max <= MAG_W'(fields[12]);
+    loop_jmax <= loop_gain_t'(fields[27]);
     @(negedge clk);
     pass_start <= 1'b0;
     cfg <= '0;
     align <= '0;
+    // a Jmax that would flip the decision, to show it is taken on the start clock only
+    loop_jmax <= loop_gain_t'(fields[28]);
   endtask
 
   task automatic pulse_gains(int low, int high);
@@ -531,6 +537,7 @@ module ozk_tb_ilc;
     if (pass_fail != (expect_fail != 0)) fail($sformatf("pass %0d fail is %0d", index, pass_fail));
     if (pass_fail && pass_err != ERR_DIVERGED)
       fail($sformatf("pass %0d error code %0d", index, pass_err));
+    if (pass_fail) diverged_passes++;
     if (int'(halvings) != expect_halvings)
       fail($sformatf("pass %0d halvings %0d, expected %0d", index, halvings, expect_halvings));
     if (int'(step_used) != expect_step)
@@ -669,6 +676,20 @@ module ozk_tb_ilc;
       @(negedge clk);
     end
   endtask
+
+  // the reported norms and step change only on the clock a pass ends
+  fp32_t seen_err_norm = '0;
+  fp32_t seen_ref_norm = '0;
+  logic [STEP_W-1:0] seen_step = '0;
+
+  always @(negedge clk) begin
+    if (rst_n && (err_norm != seen_err_norm || ref_norm != seen_ref_norm || step_used != seen_step)
+        && !pass_done && !pass_fail)
+      fail("norms or step changed without a pass end");
+    seen_err_norm = err_norm;
+    seen_ref_norm = ref_norm;
+    seen_step = step_used;
+  end
 
   // abort at a chosen point of a pass, then a new start
   string state_names[STATES] = '{"idle", "prep", "start", "stream", "check", "drain"};
@@ -831,6 +852,35 @@ module ozk_tb_ilc;
     end
   endtask
 
+  // A row with an abort run is stopped mid-stream in its first or second run
+  // and then run in full. The playback restarts on the source, as after an abort.
+  int interplay_aborts = 0;
+
+  task automatic abort_then_run(int row, int fields[FIELDS], string dir);
+    int clocks;
+    bit hit;
+    load_pass(row, fields, dir);
+    start_pass(fields, 1'b0);
+    clocks = 0;
+    hit = 1'b0;
+    while (!hit && !pass_done && !pass_fail && clocks <= 4 * stream_n + 2000) begin
+      hit = runs == fields[29] && int'(u_dut.u_pass.state_r) == 3 && stream_pairs >= 64;
+      if (!hit) begin
+        @(negedge clk);
+        clocks++;
+      end
+    end
+    if (!hit) begin
+      fail($sformatf("run %0d of pass %0d never reached mid-stream", fields[29], row));
+      while (pass_busy) @(negedge clk);
+    end else begin
+      abort_now(1'b1, 1'b1, cap_mem_e'(fields[2]));
+      interplay_aborts++;
+    end
+    repeat (PASS_GAP) @(negedge clk);
+    run_pass(row, fields, dir, 1'b0);
+  endtask
+
   // a stream that never starts
   int timeouts = 0;
 
@@ -925,7 +975,8 @@ module ozk_tb_ilc;
     repeat (300) @(negedge clk);
     for (int row = 0; row < count; row++) begin
       fields = table_rows[row];
-      run_pass(row, fields, dir, 1'b0);
+      if (fields[29] != 0) abort_then_run(row, fields, dir);
+      else run_pass(row, fields, dir, 1'b0);
       repeat (PASS_GAP) @(negedge clk);
       if (row == 0) start_playback(CAP_MEM_PLAY0, 10, 1'b0);
       repeat (PASS_GAP) @(negedge clk);
@@ -967,6 +1018,7 @@ module ozk_tb_ilc;
     end
     if (drains == 0) fail("no abort left a write to drain");
     if (auto_passes < 3) fail($sformatf("only %0d automatic-step passes", auto_passes));
+    if (interplay_aborts < 2) fail($sformatf("only %0d aborts inside an identification", interplay_aborts));
     if (play_pairs < 10000) fail($sformatf("only %0d playback pairs checked", play_pairs));
     if (switches != arms || arms == 0)
       fail($sformatf("%0d buffer switches for %0d completed update passes", switches, arms));
@@ -976,8 +1028,8 @@ module ozk_tb_ilc;
           aborts, play_aborts, pass_abort_max, play_request_max, drains, stray_pairs, timeouts,
           STREAM_TIMEOUT_CLOCKS, gain_checks, auto_latency_max, auto_passes);
       $display(
-          "PASS ilc_unit: %0d passes (%0d reruns), %0d exact samples, gain law within %0d LSB, %0d at the clip limit, %0d playback pairs, %0d switches within %0d clocks, pass overhead at most %0d clocks a run",
-          passes_run, reruns, exact_samples, gain_worst, clipped, play_pairs, switches,
+          "PASS ilc_unit: %0d passes (%0d reruns, %0d diverged), %0d exact samples, gain law within %0d LSB, %0d at the clip limit, %0d playback pairs, %0d switches within %0d clocks, pass overhead at most %0d clocks a run",
+          passes_run, reruns, diverged_passes, exact_samples, gain_worst, clipped, play_pairs, switches,
           switch_latency_max, overhead_max);
       $finish;
     end else begin
