@@ -163,26 +163,27 @@ last estimate of the chain measured. A zero field (never measured) and the
 gain law leave the bound out. The bound applies from iteration 1.
 
 The error check keeps a reference norm R. An update pass with iteration 1
-starts a new identification. It clears the halvings, runs no error check and
-sets R to twice its own error norm E(1). From iteration 2 on, an update pass
-whose error norm E(k) exceeds ``rho * R`` has diverged. The comparison uses
-the two FP32 values and the exact product with rho, and equality is not
-divergence. A pass of iteration 2 that has not diverged sets R to E(2), and a
-later one sets R to the smaller of R and E(k). R is thus the smallest error
-norm since iteration 2 or the last halving. E(1) is doubled because u(1) does
-not yet carry the ORx noise that the step feeds into every later u(k). When
-the distortion of the PA is below the averaged noise, a stable loop raises
-E(2) to ``(1 + (gamma * J)^2) * E(1)``, which stays below 4 E(1) for
-``gamma * J`` up to 1.7.
+starts a new identification. Its start clears the halvings. It runs no error
+check and sets R to twice its own error norm E(1), in a rerun as well. From
+iteration 2 on, an update pass whose error norm E(k) exceeds ``rho * R`` has
+diverged. The comparison uses the two FP32 values and the exact product with
+rho, and equality is not divergence. A pass of iteration 2 that has not
+diverged sets R to E(2), and a later one sets R to the smaller of R and E(k).
+R is thus the smallest error norm since iteration 2 or the last halving. E(1)
+is doubled because u(1) does not yet carry the ORx noise that the step feeds
+into every later u(k). When the distortion of the PA is below the averaged
+noise, a stable loop raises E(2) to ``(1 + (gamma * J)^2) * E(1)``, which
+stays below 4 E(1) for ``gamma * J`` up to 1.7.
 
-On the first detection in an identification, gamma and beta are both halved,
-R is set to the E(k) of the detecting pass, and the pass is run again from the
-intact u(k), so the halved step is the one that writes u(k+1). The rerun
-meets the same E(k), which passes the error check for any rho of 1.0 or
-more, and it applies the step bound again to the halved step. The halved
-steps stay in force for the rest of the identification. A second detection
-ends the pass with ``o_pass_fail`` and ``ERR_DIVERGED``, and the playback
-stays on u(k). A step above twice the bound is thus halved and then ends the
+Both checks are decided at the end of a run, once it has streamed and written
+u(k+1). On the first detection in an identification, gamma and beta are both
+halved, R is set to the E(k) of the detecting pass, and the pass is run again
+from the intact u(k), so the halved step is the one that writes u(k+1). The
+rerun meets the same E(k), which passes the error check for any rho of 1.0 or
+more, and it applies the step bound again to the halved step. The halved steps
+stay in force for the rest of the identification. A second detection ends the
+pass with ``o_pass_fail`` and ``ERR_DIVERGED``, and the playback stays on
+u(k). A step above twice the bound is thus halved and then ends the
 identification in the same iteration. After an abort has cleared R, the next
 update pass runs no error check. It sets R to 2 E(1) in iteration 1 and to
 E(k) in a later iteration.
