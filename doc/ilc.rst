@@ -367,9 +367,12 @@ ozk_ilc_diverge        divergence and reference comparisons       4
 ozk_ilc_step           automatic step, sum and 27-bit division    30
 =====================  =========================================  =======
 
-A pass run takes N/2 clocks of stream plus the stream's own start latency and
-at most 44 clocks of pipeline, write and check. A rerun after a divergence
-repeats the whole run.
+The step bound takes two stages in ``ozk_ilc_pass``, the product of the step
+and Jmax and its compare with the shifted init gain. They settle during the
+first two clocks of the stream and add no clock to a run. A pass run takes
+N/2 clocks of stream plus the stream's own start latency and at most 44
+clocks of pipeline, write and check. A rerun after a divergence repeats the
+whole run.
 
 Verification
 ------------
@@ -378,7 +381,7 @@ The unit testbench (``make test-ilc_unit``) drives ``ozk_ilc`` with a
 behavioral capture memory that grants the playback in slot 0 and the pass
 writes in slot 2, and with a behavioral read stream. Its expected values come
 from ``dv/tb/ilc/ilc_cases.py``: exact integer models of the linear law, the
-clip, the tracking pass, the norms, the divergence check and the automatic
+clip, the tracking pass, the norms, the divergence checks and the automatic
 step, and a floating-point model of the gain law. The automatic step model is
 also compared with the adaptation model of the reference model package.
 
@@ -391,6 +394,23 @@ NMSE pass of 8192 samples with saturated errors, and two norms that differ
 only in the low mantissa bits. Three update passes with automatic step follow,
 one with no result in force and two with the step register at 0 and at
 3/Jmax, where the gains are given one clock before the start.
+
+The step bound is checked with the init gain at 0.625 and Jmax at 1.0, which
+puts the bound at a step of 1.25 (10240). A step of 12000 in iteration 1 is
+halved and converges to the noise floor in four more iterations. A step at the
+bound is not halved, and one LSB of Jmax more halves it in iteration 2, after
+which a Jmax of 0xFFFF fails the halved step in iteration 3. Steps of twice
+the bound plus 1 and plus 2 are halved, and the second then fails in the same
+iteration. A zero Jmax and the gain law leave a step of 0xFFFF alone. An
+automatic step above the bound is halved while the register step is below it,
+and one below the bound passes while the register step is above it. A bound
+detection followed by an error detection fails, and so does the reverse order.
+An abort in the rerun of iteration 1 and one in iteration 2 are followed by
+the same pass, the second of which is halved again because the abort cleared
+the halving. Rho at its reset value of 2.0 closes the sequence. Every pass
+takes ``i_loop_jmax`` on its start clock, and the testbench then drives a
+value that would flip the decision. The reported norms and step are checked on
+every clock to change only with ``o_pass_done`` or ``o_pass_fail``.
 
 Every pass kind is then aborted at seven points: a random clock, the two
 clocks after the start, the wait for the stream, mid-stream, while a write
@@ -406,15 +426,17 @@ switches.
 ===========================================  ==========================
 Check                                        Result
 ===========================================  ==========================
-linear, init, clip, track samples            exact, 38925 samples
+linear, init, clip, track samples            exact, 75813 samples
 gain-law samples                             within 1 LSB (limit 4)
 clipped magnitude above LIM                  none
-norms and divergence decisions               exact, 50 passes
-playback gaps or wrong pairs                 none in 85909 pairs
+norms and divergence decisions               exact, 93 passes
+reruns and divergence failures               16 and 6, as modelled
+norms or step changed inside a pass          never
+playback gaps or wrong pairs                 none in 125107 pairs
 buffer switch after ``o_pass_done``          17 clocks at most
 pass overhead per run                        44 clocks at most
 automatic step                               exact, 20 pairs, 30 clocks
-aborts with done, fail or a late write       none in 32 aborts
+aborts with done, fail or a late write       none in 34 aborts
 ``o_pass_busy`` after ``i_abort``            3 clocks at most (limit 4)
 playback request after ``i_abort``           4 clocks at most (limit 4)
 stream watchdog failure                      257 clocks, 4 of 4 passes

@@ -1593,6 +1593,7 @@ o_ilc_cfg           out    ilc_cfg_t                   ``ILC_*`` fields and ``TR
 o_cap_cfg           out    cap_cfg_t                   ``CAP_SETTLE`` to ``CAP_SLIP_COHERENCE``
 o_solver_cfg        out    solver_cfg_t                ``SOLVER_*`` and ``TRACK_MU``
 o_align             out    CHAINS x align_t            ``CH_ALIGN_*``
+o_loop_jmax         out    CHAINS x loop_gain_t        ``CH_LOOP_GAIN.JMAX``, to the ILC engine
 o_margin            out    16                          ``MARGIN``
 o_strobe_timeout    out    32                          ``STROBE_TIMEOUT``, to every actuator
 o_timer_interval    out    32                          ``TIMER_INTERVAL``
