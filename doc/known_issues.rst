@@ -274,8 +274,10 @@ Weaknesses
        ``CH_PEAK_BANK1``), and the sequencer now drives the kept noise
        energies and peaks out to the register block. The full build's
        +718.4 ps was measured on the RTL before them. The register block
-       and the sequencer alone have been timed again since (+1,015.8 ps and
-       +1,161.4 ps with their reset paths), but the full build has not.
+       and the sequencer alone have been timed again since (+877.1 ps and
+       +1,161.4 ps with their reset paths), but the full build has not. Nor
+       have the full builds been timed since ``CH_LOOP_GAIN.JMAX`` runs
+       from the register block to the ILC engine.
    * - Register meetings not tested
      - A job command meeting a timer visit, an APB and a job theta access, a
        counter clear meeting an event, and several log entries on one clock

@@ -700,10 +700,10 @@ changes.
      - timed
    * - ``ilc``
      - ``ozk_ilc``
-     - 144,163
-     - +1,488.1 ps
-     - ``seed_r`` to ``product_r`` in the reciprocal of a gain lane
-     - 4063f4d
+     - 144,562
+     - +1,444.4 ps
+     - ``law_beta_r`` to ``beta_i_r``, the beta product of a gain lane
+     - 859f56d
      - timed
    * - ``corr_lane``
      - ``ozk_corr_lane``
@@ -764,10 +764,10 @@ changes.
      - timed
    * - ``regs``
      - ``ozk_regs``
-     - 33,630
-     - +1,015.8 ps
-     - ``i_paddr`` to ``o_apb_theta_req``, without a register
-     - 4063f4d
+     - 33,949
+     - +877.1 ps
+     - ``i_paddr`` to ``o_config_clear``, without a register
+     - 859f56d
      - timed
    * - ``bin_fit``
      - ``ozk_bin_fit``
@@ -778,12 +778,12 @@ changes.
      - timed
 
 Every unit timed here meets 307.2 MHz at the slow corner after synthesis. The
-smallest margin is +1,009.7 ps, in the observation unit, whose row predates
-its latest changes and excludes the reset paths. Of the rows with the reset
-timed the smallest is +1,015.8 ps, in the register block, and the worst reset
-paths of these rows have +1,595.8 ps (``regs``, to ``o_pslverr``, which the
-reset gates), +1,987.1 ps (``seq``), +2,021.9 ps (``bin_fit``), +2,064.4 ps
-(``bank_mgr``), +2,074.2 ps (``lut_gen``), +2,091.9 ps (``ilc``), +2,216.8 ps
+smallest margin is +877.1 ps, in the register block, on a path from an input
+port to an output port. The observation unit's row (+1,009.7 ps) predates its
+latest changes and excludes the reset paths. The worst reset paths of the
+rows with the reset timed have +1,527.1 ps (``regs``, to ``o_pslverr``, which
+the reset gates), +1,987.1 ps (``seq``), +2,021.9 ps (``bin_fit``), +2,064.4 ps
+(``bank_mgr``), +2,074.2 ps (``lut_gen``), +2,094.6 ps (``ilc``), +2,216.8 ps
 (``capture_mem``), +1,993.4 ps (``solver``) and
 +2,261.9 ps (``corr_lane``). The Small-cell units are listed under
 Small-cell build. The paths marked as
@@ -1054,8 +1054,8 @@ does not change that unit.
    * - ``ilc``
      - ``ozk_ilc``
      - none
-     - 144,163
-     - 13,667
+     - 144,562
+     - 13,722
      - none
    * - ``bin_fit``
      - ``ozk_bin_fit``
@@ -1088,8 +1088,9 @@ does not change that unit.
      - 2,663
      - none
 
-Every figure of this section was measured on the RTL of commit 4063f4d with
-the reset timed as described under Unit timing.
+Every figure of this section was measured with the reset timed as described
+under Unit timing, on the RTL of commit 4063f4d, and the ``ilc`` rows on that
+of 859f56d.
 
 .. list-table:: Worst setup paths of the Small-cell units
    :header-rows: 1
@@ -1112,10 +1113,10 @@ the reset timed as described under Unit timing.
      - +2,085.2 ps
      - ``o_pair`` register of the peak limiter
    * - ``ilc``
-     - +1,488.1 ps
-     - ``seed_r`` to ``product_r`` in the reciprocal of a gain lane
-     - +2,091.9 ps
-     - ``u_pass.u_diverge.valid_r``
+     - +1,444.4 ps
+     - ``law_beta_r`` to ``beta_i_r``, the beta product of a gain lane
+     - +2,094.6 ps
+     - ``u_pass.u_ref_norm.flush_r``
    * - ``bin_fit``
      - +1,453.9 ps
      - ``u_acc.ref_r`` to the product register ``u_acc.ii_r``
@@ -1266,7 +1267,7 @@ number of unrouted nets and the number of router DRC violations.
        an hour.
    * - ``ilc``, ``bin_fit``, ``observation``, ``correlator``
      - shipped
-     - 144,163, 86,152, 734,019 and about 1,000,000
+     - 144,562, 86,152, 734,019 and about 1,000,000
      - nothing
      - not run. The ILC engine and the correlator have no size parameter.
        The bin fitter and the observation unit have a ``CHAINS`` parameter,
