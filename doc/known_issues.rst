@@ -67,17 +67,6 @@ Checks that fail or do not run
      - Yosys ``read_slang`` drops the RTL's own concurrent assertions, with or
        without ``|->``, so the proofs check only the properties in the formal
        wrappers.
-   * - ``model_selfcheck``
-     - With the divergence rule of the ILC description (a reference norm
-       of twice E(1), then E(2) and the smallest norm since, rho of 3.0 at
-       reset) the model does not flag gamma = 2.2/Jmax on the noiseless
-       memoryless PA of the self-check in 8 iterations, nor in 15. Its error
-       norm settles near -30.7 dB and then grows by about 0.3 dB an
-       iteration, so it never exceeds three times the reference. The
-       requirement that divergence above 2/Jmax is flagged therefore does
-       not hold at 2.2/Jmax. The model flags 2.5/Jmax in iteration 6 and
-       3/Jmax in iteration 4, and halves 5/Jmax in iteration 2 and aborts it
-       in iteration 6.
    * - Size of the flip-flop LUTs and the correlator
      - In one actuator, LUT storage and its read multiplexers are 47 % of the
        cells and the complex multipliers 37 %. A correlator of 64 lanes is
@@ -390,13 +379,23 @@ Weaknesses
        fails under the earlier divergence rule only through its count of
        halvings, on one ORx seed.
    * - Divergence margins
-     - On the memory PA the sample-wise Jmax overstates the in-band gain,
-       and a step of 2.5/Jmax at N = 1,024 grows the error norm by about
-       1.23 times an iteration, which the rule does not flag within K = 5.
-       In the model of ``identify_diverge`` the abort of 5/Jmax rests on
-       E(4)/E(2) = 3.3 against rho = 3.0. A start with the PA distortion
-       below the averaged ORx noise and gamma J above about 1.85 can be
-       flagged although it converges.
+     - The step bound flags a step above 2/Jmax in iteration 1 only when
+       ``CH_LOOP_GAIN.JMAX`` holds a measurement of the loop in use. With no
+       Jmax measured (``ALIGN_FIXED`` after reset, or a chain never
+       estimated) and under the gain law only the error check applies, and
+       it flags a growing error once it has doubled. In the model
+       self-check, 2.2/Jmax on the noiseless memoryless PA is then flagged
+       only in iteration 13. In ``make study-divergence`` the error check
+       alone flags 2.2/Jmax on the PA with memory in none of 80 runs of
+       8 iterations, and 2.5/Jmax in 35 of 80. On the PA with memory the
+       sample-wise Jmax overstates the in-band loop gain, so the bound can
+       halve a step that would converge. In the model of
+       ``identify_step_bound`` the error of 2.5/Jmax grows by 2.7 dB from
+       iteration 2 to 3, 0.3 dB short of rho = 2.0, so the detection in
+       iteration 4 that the test expects rests on that margin. A step
+       halved by the bound in iteration 1 starts its error check from
+       R = E(1), not 2 E(1), because the description sets R to the norm of
+       the detecting pass.
    * - Length of the power-on reset
      - The top-level runs print a power-on reset of 8 clocks, while
        ``i_rst_n`` is low for 9 clocks in them.

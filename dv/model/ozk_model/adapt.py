@@ -285,17 +285,40 @@ def gain_update(u, e, y, beta, gamma, threshold):
     return np.where(low, u + gamma * e, u + beta * e * u / safe)
 
 
+def step_word(step):
+    """Q3.13 register word of a step, rounded to nearest."""
+    return min(65535, int(np.floor(step * 8192 + 0.5)))
+
+
+def loop_gain_word(gain):
+    """Q4.12 word of a loop gain extreme, rounded to nearest and saturated."""
+    return min(65535, int(np.floor(gain * 4096 + 0.5)))
+
+
+def step_exceeds_bound(step, jmax, init_gain):
+    """Step bound of the linear law on the register words; a zero Jmax leaves it out."""
+    return jmax != 0 and step * jmax > init_gain << 13
+
+
 @dataclass
 class IlcConfig:
     iterations: int = 8
     law: str = "linear"
     gamma: float = 0.5
     beta: float = 1.0
-    rho: float = 3.0
+    rho: float = 2.0
     gavg: float = 1.0
     threshold: float = 0.0
     pa_max: float = np.inf
     auto_step: bool = False
+
+    # step bound: CH_LOOP_GAIN.JMAX (0 leaves the bound out), or taken from
+    # the first measurement; ILC_INIT_GAIN and CH_ALIGN_STEP words, 0 for the
+    # nearest word to 1/gavg and gamma
+    loop_jmax: int = 0
+    measure_jmax: bool = False
+    init_gain: int = 0
+    step: int = 0
 
 
 @dataclass
@@ -304,28 +327,39 @@ class IlcResult:
     aborted: bool
     detections: int
     detected_at: list = field(default_factory=list)
+    bounded_at: list = field(default_factory=list)
     nmse: list = field(default_factory=list)
     error_norms: list = field(default_factory=list)
     steps: list = field(default_factory=list)
     gains: tuple = None
+    loop_jmax: int = 0
 
 
 def run_ilc(measure, yd, cfg):
     """Iterations 1..K of the learning loop on a measured plant.
 
     measure(u) returns the aligned, gain-normalized (and, where wanted,
-    averaged) PA output for the input u. The reference norm R is 2 E(1), then
-    E(2), then the smallest norm since. From iteration 2 an error norm above
-    rho times R halves the active step, makes that norm the reference and
-    reruns the update from the intact u_k. A second detection aborts, and so
-    does the rerun itself when rho is below 1."""
+    averaged) PA output for the input u. Every update applies the step bound
+    and, from iteration 2, the error check against rho times R, with R = 2 E(1),
+    then E(2), then the smallest norm since. The first detection halves gamma
+    and beta, makes E(k) the reference and reruns the update from the intact
+    u_k, which applies both checks again. A second detection aborts."""
     yd = np.asarray(yd)
     u = ilc_init(yd, cfg.gavg)
     gamma = cfg.gamma
     beta = cfg.beta
+    step = cfg.step or step_word(cfg.gamma)
+    init_gain = cfg.init_gain or step_word(1 / cfg.gavg)
+    jmax = cfg.loop_jmax
     reference = None
     detections = 0
     result = IlcResult(u=u, aborted=False, detections=0)
+
+    def diverged(k, norm):
+        bound = cfg.law == "linear" and step_exceeds_bound(step, jmax, init_gain)
+        error = k >= 2 and reference is not None and norm > cfg.rho * reference
+        return bound, bound or error
+
     for k in range(1, cfg.iterations + 1):
         y = measure(u)
         e = yd - y
@@ -336,21 +370,33 @@ def run_ilc(measure, yd, cfg):
         if k == 1 and cfg.auto_step:
             result.gains = gain_extremes(u, y, yd, cfg.threshold)
             gamma = optimal_step(*result.gains)
+            step = min(65535, int(np.floor(gamma * 8192)))
 
-        if k >= 2 and norm > cfg.rho * reference:
+        # the measured output is normalized, so |y|/|u| is Jmax over the init gain
+        if k == 1 and cfg.measure_jmax:
+            _, ratio = gain_extremes(u, y, yd, cfg.threshold)
+            jmax = loop_gain_word(ratio * init_gain / 8192)
+            result.loop_jmax = jmax
+
+        bound, flagged = diverged(k, norm)
+        if flagged:
             detections += 1
             result.detected_at.append(k)
+            if bound:
+                result.bounded_at.append(k)
             if detections == 1:
-                if cfg.law == "gain":
-                    beta /= 2
-                else:
-                    gamma /= 2
+                gamma /= 2
+                beta /= 2
+                step >>= 1
                 reference = norm
 
-                # the rerun meets the same norm
-                if norm > cfg.rho * reference:
+                # the rerun meets the same norm and the halved step
+                bound, flagged = diverged(k, norm)
+                if flagged:
                     detections += 1
-            if detections == 2:
+                    if bound:
+                        result.bounded_at.append(k)
+            if detections >= 2:
                 result.aborted = True
                 break
         elif k == 1:

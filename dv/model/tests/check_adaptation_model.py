@@ -45,39 +45,59 @@ def memory_pa(u):
 
 
 def ilc_laws():
-    """Linear ILC converges below 2/Jmax and is flagged above it; the halving rescues
-    3/Jmax and a second detection aborts 5/Jmax."""
+    """Linear ILC converges below 2/Jmax and is flagged above it. With Jmax measured in
+    iteration 1 the step bound halves 2.2, 2.5 and 3/Jmax there and aborts 5/Jmax; without
+    it the error check alone flags a growing error."""
     yd = nr(8192, 0.2, 5)
     jmax = SMALL_SIGNAL_GAIN
     start = None
     for factor in (0.25, 1.0, 1.5, 1.9):
-        cfg = adapt.IlcConfig(iterations=8, gamma=factor / jmax, gavg=jmax)
+        cfg = adapt.IlcConfig(iterations=8, gamma=factor / jmax, gavg=jmax, measure_jmax=True)
         result = adapt.run_ilc(rapp_pa, yd, cfg)
         start = result.nmse[0]
         decreasing = all(b < a for a, b in zip(result.error_norms, result.error_norms[1:]))
         expect(decreasing and result.detections == 0 and not result.aborted,
                f"gamma {factor}/Jmax did not converge cleanly: {result.nmse}")
         figures.append(f"ILC gamma {factor}/Jmax: NMSE {result.nmse[0]:.1f} to "
-                       f"{result.nmse[-1]:.1f} dB in 8 iterations")
+                       f"{result.nmse[-1]:.1f} dB in 8 iterations, no detection")
+    expect(result.loop_jmax == adapt.loop_gain_word(1.0),
+           f"measured Jmax word {result.loop_jmax}, expected {adapt.loop_gain_word(1.0)}")
 
-    for factor in (2.2, 2.5):
+    for factor in (2.2, 2.5, 3.0):
+        cfg = adapt.IlcConfig(iterations=8, gamma=factor / jmax, gavg=jmax, measure_jmax=True)
+        result = adapt.run_ilc(rapp_pa, yd, cfg)
+        expect(result.detections == 1 and result.bounded_at == [1] and not result.aborted,
+               f"gamma {factor}/Jmax: detections {result.detected_at}, by the bound {result.bounded_at}")
+        expect(abs(result.steps[0] - factor / 2 / jmax) < 1e-12,
+               f"gamma {factor}/Jmax: iteration 1 wrote u2 with step {result.steps[0]:.4f}")
+        decreasing = all(b < a for a, b in zip(result.error_norms, result.error_norms[1:]))
+        expect(decreasing and result.nmse[-1] < start - 20,
+               f"gamma {factor}/Jmax: no convergence after the halving, NMSE {result.nmse}")
+        figures.append(f"ILC gamma {factor}/Jmax: halved by the step bound in iteration 1, "
+                       f"NMSE {result.nmse[-1]:.1f} dB")
+
+    cfg = adapt.IlcConfig(iterations=8, gamma=5 / jmax, gavg=jmax, measure_jmax=True)
+    result = adapt.run_ilc(rapp_pa, yd, cfg)
+    expect(result.aborted and result.detections == 2 and result.bounded_at == [1, 1],
+           f"gamma 5/Jmax did not abort in iteration 1: {result.detected_at}, {result.bounded_at}")
+    figures.append(f"ILC gamma 5/Jmax: halved and aborted by the step bound in iteration "
+                   f"{len(result.nmse)}")
+
+    # error check alone, no Jmax measured
+    for factor in (2.5, 3.0):
         cfg = adapt.IlcConfig(iterations=8, gamma=factor / jmax, gavg=jmax)
         result = adapt.run_ilc(rapp_pa, yd, cfg)
-        expect(result.detections >= 1, f"gamma {factor}/Jmax was not flagged")
-
-    cfg = adapt.IlcConfig(iterations=8, gamma=3 / jmax, gavg=jmax)
-    result = adapt.run_ilc(rapp_pa, yd, cfg)
-    expect(result.detections == 1 and not result.aborted and result.nmse[-1] < start - 20,
-           f"gamma 3/Jmax: {result.detections} detections, NMSE {result.nmse}")
-    halved = result.detected_at[0] if result.detected_at else 0
-    expect(halved >= 3 and abs(result.steps[halved - 1] - 1.5 / jmax) < 1e-12,
-           f"gamma 3/Jmax was not halved at its detection (iteration {halved})")
-    figures.append(f"ILC gamma 3/Jmax: halved once in iteration {halved}, NMSE {result.nmse[-1]:.1f} dB")
-
-    cfg = adapt.IlcConfig(iterations=8, gamma=5 / jmax, gavg=jmax)
-    result = adapt.run_ilc(rapp_pa, yd, cfg)
-    expect(result.aborted and result.detections == 2, "gamma 5/Jmax did not abort")
-    figures.append(f"ILC gamma 5/Jmax: aborted at iteration {len(result.nmse)}")
+        expect(result.detections >= 1 and not result.bounded_at,
+               f"gamma {factor}/Jmax without Jmax was not flagged by the error check")
+        first = result.detected_at[0] if result.detected_at else 0
+        expect(first < 3 or result.error_norms[first - 1] > 2 * min(result.error_norms[1:first - 1]),
+               f"gamma {factor}/Jmax without Jmax flagged in iteration {first} before the error doubled")
+        figures.append(f"ILC gamma {factor}/Jmax without Jmax: error check in iteration {first}, "
+                       f"{'aborted' if result.aborted else 'converging'} at {result.nmse[-1]:.1f} dB")
+    for factor in (1.0, 1.9):
+        cfg = adapt.IlcConfig(iterations=8, gamma=factor / jmax, gavg=jmax)
+        result = adapt.run_ilc(rapp_pa, yd, cfg)
+        expect(result.detections == 0, f"gamma {factor}/Jmax without Jmax flagged in {result.detected_at}")
 
     # automatic step from the first measurement
     cfg = adapt.IlcConfig(iterations=8, gamma=0.0, gavg=jmax, auto_step=True,

@@ -39,11 +39,13 @@ def main():
     def measure(u):
         return pa.process(np.concatenate([u, u]))[u.size:]
 
-    # rho at its reset value; the aborting pass is not rerun
+    # Rho at its reset value, and no step bound, because the tests run with
+    # ALIGN_FIXED after reset and CH_LOOP_GAIN holds zero. The aborting pass
+    # is not rerun.
     for path, factors in CASES.items():
         lines = []
         for factor in factors:
-            config = adapt.IlcConfig(iterations=ITERATIONS, gamma=factor / j_max, gavg=PA_GAIN)
+            config = adapt.IlcConfig(iterations=ITERATIONS, gamma=factor / j_max, gavg=PA_GAIN, loop_jmax=0)
             result = adapt.run_ilc(measure, yd, config)
             first = result.detected_at[0] if result.detected_at else 0
             reruns = result.detections - int(result.aborted)
