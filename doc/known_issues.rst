@@ -67,6 +67,14 @@ Checks that fail or do not run
      - Yosys ``read_slang`` drops the RTL's own concurrent assertions, with or
        without ``|->``, so the proofs check only the properties in the formal
        wrappers.
+   * - ``small_diverge_slow``
+     - The RTL applies no step bound and resets rho to 3.0. At 2.2/Jmax
+       (Jmax 1.0393 read in ``CH_LOOP_GAIN``) the error of the played u(k)
+       at the PA output is -37.0, -36.8, -36.1, -35.3, -34.4 and -33.3 dB
+       in iterations 1 to 6, no update pass is rerun and the job ends with
+       ERR_NOT_BETTER. The error has doubled over its smallest value since
+       iteration 2 by iteration 6, where the requirement calls for a
+       detection at the latest.
    * - Size of the flip-flop LUTs and the correlator
      - In one actuator, LUT storage and its read multiplexers are 47 % of the
        cells and the complex multipliers 37 %. A correlator of 64 lanes is

@@ -74,13 +74,17 @@ linear_update        ``u + gamma e``
 gain_update          ``u + beta e u / y``, and ``u + gamma e`` where ``|y|`` is below
                      the amplitude threshold
 run_ilc              ``|u|`` is clipped to the PA maximum input after every update.
-                     The reference norm is twice E(1), then E(2), then the smallest
-                     norm since. From iteration 2 an error norm above ``rho`` times
-                     the reference halves the step of the active law (``beta`` for
-                     the gain law), becomes the reference, and the update is redone
-                     from ``u_k``. A second detection aborts, and so does the redone
-                     update when ``rho`` is below 1. ``rho`` defaults to its reset
-                     value of 3.0.
+                     Every update applies the step bound of the linear law,
+                     ``step * jmax > init_gain << 13`` on the register words, where
+                     ``jmax`` is given (0 leaves the bound out) or measured in
+                     iteration 1 as ``init_gain`` times the largest ``|y| / |u|``.
+                     From iteration 2 it also applies the error check, an error norm
+                     above ``rho`` times the reference, which is twice E(1), then
+                     E(2), then the smallest norm since. The first detection halves
+                     gamma and beta (the step word by a right shift), makes E(k) the
+                     reference and redoes the update from ``u_k``, applying both
+                     checks again. A second detection aborts. ``rho`` defaults to
+                     its reset value of 2.0.
                      With automatic step, ``gamma = 2/(Jmin + Jmax)`` is set from the
                      first measurement, before its update.
 gain_extremes        smallest and largest ``|y| / |u|`` where ``|yd|`` is at or above
@@ -132,9 +136,11 @@ vectorized against clock-by-clock model   identical on 3,000 clocks with resets,
                                           re-arms and a moving limit
 bit-exact against double precision        -67.7 dB NMSE, 0.21% of pairs limited
 linear ILC on a memoryless PA             converges without detection for ``gamma`` up to
-                                          1.9/Jmax, flagged at 2.5/Jmax, halved once at
-                                          3/Jmax, aborted at 5/Jmax. 2.2/Jmax is not
-                                          flagged in 8 iterations (fails).
+                                          1.9/Jmax. With Jmax measured, 2.2, 2.5 and
+                                          3/Jmax are halved by the step bound in
+                                          iteration 1 and converge, and 5/Jmax is aborted
+                                          there. Without Jmax the error check flags
+                                          2.5/Jmax in iteration 5 and 3/Jmax in 3.
 averaging gain on noise, L = 1 to 64      within 0.13 dB of ``10 log10(L)``
 delay search over fractions 0 to 0.95     0.031 samples from the parabola alone, 0.0007
                                           after refinement, aligned in-band NMSE -67 dB
@@ -145,6 +151,34 @@ FP32 Horner against float64 LUT           within 1 LSB, and the generator order 
 ILC, GMP fit, actuator, PA with memory    -24.6 dB without DPD, -63.6 dB with the fitted
                                           LUTs in the bit-exact actuator model
 ========================================  ====================================================
+
+``make study-divergence`` runs the model's ILC over ORx SNR of 20 to 60 dB,
+L = 1, 4, 16 and 64, N = 1,024 and 8,192 and two seeds, on the memoryless PA
+and the PA with memory, with 8 iterations and the Jmax of the first capture
+in ``CH_LOOP_GAIN`` or none. It takes about a minute. Each row below holds 80
+runs.
+
+=============  ==========  ======================  ======================
+PA             Step        Jmax measured           No Jmax
+=============  ==========  ======================  ======================
+either         0.5 to 1.9  no detection            no detection
+memoryless     2.2         80 halved in iteration  64 halved (iterations
+                           1, none aborted         5 to 8)
+memoryless     2.5, 3.0    80 halved in iteration  72 and 76 halved
+                           1, none aborted
+memoryless     5.0         80 aborted in           67 aborted, 13 halved
+                           iteration 1
+with memory    2.2         80 halved in iteration  none flagged
+                           1, none aborted
+with memory    2.5, 3.0    80 halved in iteration  35 and 74 halved
+                           1, none aborted
+with memory    5.0         80 aborted in           29 aborted, 51 halved
+                           iteration 1
+=============  ==========  ======================  ======================
+
+Steps are given as multiples of 1/Jmax of the measured word. No stable step
+ended in an abort, and every step above the bound was flagged once its Jmax
+was measured.
 
 The CORDIC result means that the specified arithmetic, which rounds the final
 magnitude down, gives slightly less than 12 significant bits for magnitudes
@@ -913,16 +947,23 @@ identify_diverge        Memoryless PA of gain 1.6, 60 dB SNR, N = 2,048, L = 4, 
                         ERR_DIVERGED and with a candidate NMSE below -35 dB. The job the model
                         aborts (5/Jmax) must end with ERR_DIVERGED logged and the live set and
                         its theta unchanged, and the others must log no ERR_DIVERGED.
+                        Before each job the test reads ``CH_LOOP_GAIN``, ``ILC_INIT_GAIN`` and
+                        ``CH_ALIGN_STEP``. A step over the step bound must instead be rerun in
+                        iteration 1 and aborted there when its half is over the bound too. With
+                        ``ALIGN_FIXED`` after reset the Jmax field is zero, so the model rows
+                        apply.
 identify_diverge_floor  The PA with memory at 40 dB ORx SNR, N = 1,024 of the N = 2,048 signal,
                         L = 16, K = 8, the linear law, ``ALIGN_FIXED`` and ``CH_ALIGN_STEP`` =
                         0x2000 (gamma = 1.0, below 2/Jmax). ``ILC_RHO``, the other ``ILC_*``
                         settings, the ``CAP_*`` and ``SOLVER_*`` settings, ``MARGIN``,
-                        ``PEAK_TOLERANCE`` and ``CH_PEAK_LIMIT`` are read and must hold the
+                        ``PEAK_TOLERANCE``, ``CH_PEAK_LIMIT`` and ``CH_LOOP_GAIN`` are read and
+                        must hold the
                         reset values of the register description, and are not written. Three IDENTIFY jobs in a row must each end with
                         ERR_NONE or ERR_NOT_BETTER after PHASE_VERIFY, with no ERR_DIVERGED
                         logged and no update pass rerun (a halving), counted as in
-                        ``identify_diverge``. ``small_diverge_floor`` runs the same test on the
-                        Small-cell build.
+                        ``identify_diverge``. ``identify_diverge_floor8192`` runs the same with
+                        N = 8,192, and ``small_diverge_floor`` and ``small_diverge_floor8192``
+                        run both on the Small-cell build.
 identify_abort          A reference IDENTIFY (N = 2,048, L = 1, K = 4, MARGIN of 0 dB) records
                         the phases it passes through. ABORT is then written in each of them in turn. Each
                         job must end with ERR_ABORTED and JOB_ERROR, with bank 0 live and
@@ -992,7 +1033,10 @@ identify_auto_step      N = 2,048, L = 4, alignment unknown, ``AUTO_STEP`` set, 
                         a Q4.12 LSB plus 4.5 * 2^-16 relative for the choice of the extreme
                         sample and 2^-20 relative for the FP32 steps, and ``CH_ALIGN_STEP``
                         must equal the model's 2/(Jmin + Jmax) within the quantization of
-                        Jmin and Jmax and of the step (Q3.13).
+                        Jmin and Jmax and of the step (Q3.13). A third job at 3/Jmax runs to
+                        its end. With K = 1 it runs no error check, so it must end with
+                        ERR_DIVERGED exactly when half the automatic step in ``CH_ALIGN_STEP``
+                        is over the step bound of ``CH_LOOP_GAIN``.
 identify_align_loop40   As ``identify_clocks`` with N = 2,048, L = 8, K = 6, gamma = 1/Jmax. It
                         must commit, and the closed-loop NMSE in traffic at the plant's true
                         delay must be -40 dB or better, with the best integer lag at zero.
@@ -1011,7 +1055,7 @@ identify_step_bound     The memoryless PA of ``identify_diverge`` with gamma = 1
                         2.5/Jmax. Neither may log ``ERR_DIVERGED``. The number of update reruns
                         and the iteration of the first must equal those of the model's
                         ``run_ilc`` on the same PA (none at 1.9/Jmax, one in iteration 4 at
-                        2.5/Jmax).
+                        2.5/Jmax), or follow the step bound as in ``identify_diverge``.
 identify_overrange      IDENTIFY with N = 2,048, L = 4, K = 1, aborted in PHASE_TRIAL. Overrange
                         is forced on lane 0 of pair 515 of repetition 1 and on lane 1 of the
                         last pair of repetition 2 of the baseline capture. The committed OBS
@@ -1511,9 +1555,33 @@ and L = 2 the ORx is blanked from the first PHASE_CAPTURE, and the job must
 end with ``ERR_CAP_REJECTS`` in that phase and four blanking rejections. Last,
 the PA gain is raised to 1.6 and the steps of ``diverge.txt`` that stay above
 2/Jmax after their halvings (5/Jmax) are run with five iterations. A job must
-end with ``ERR_DIVERGED`` where the model's ``run_ilc`` aborts and log no
-ERR_DIVERGED where it does not. Every job must leave bank 0 live and
-committed.
+end with ``ERR_DIVERGED`` where the model's ``run_ilc`` aborts, or where the
+step bound of ``CH_LOOP_GAIN`` aborts it, and log no ERR_DIVERGED where
+neither does. Every job must leave bank 0 live and committed.
+
+``small_diverge_slow`` runs a step just above 2/Jmax whose error grows
+slowly. Chain 0 carries 12 tones on the bins of a 1,024-sample period within
++-0.12 of the sample rate, with a peak of 0.6 (``diverge_slow_cases.py``,
+``make align-truth``). The PA is memoryless,
+``y = x (1 + a1 |x|^2 + a2 |x|^4)`` with ``a1 = -0.18 + 0.07j`` and
+``a2 = 0.04 - 0.02j``, the loop delay is 83.11 samples and the ORx SNR
+60 dB. A first IDENTIFY estimates the alignment (K = 1, L = 4,
+N = 1,024), and ``CH_CTRL`` is then cleared. ``CH_ALIGN_STEP`` is set to
+2.2/Jmax from the ``CH_LOOP_GAIN`` it left, and a second IDENTIFY runs with
+K = 6, L = 4, N = 1,024, the linear law and ``ALIGN_FIXED``, every other
+setting at reset. The scoring takes the last period that the PA puts out in
+the capture of each iteration and scores it against yd with the best complex
+gain and circular fractional delay. The divergence must be flagged (an
+update pass rerun, or ERR_DIVERGED) at the latest in the iteration whose
+error is more than twice the smallest since iteration 2. After a halving
+the error must not double again over its smallest since the halving unless
+the job ends with ERR_DIVERGED by then, and in a job that goes on the last
+error may lie at most 1 dB above that smallest value. The tone phases are
+drawn from seed 7, whose error doubles within the six iterations when no
+detection is made, while most seeds grow more slowly. The model of
+``diverge_slow_cases.py``, aligned exactly, gives -37.0 to -33.4 dB over
+iterations 1 to 6 without the bound and a halving in iteration 1 with it,
+after which the error settles near -54 dB.
 
 ``small_abort`` sends ABORT to a second IDENTIFY after 80 slope writes of its
 fit. The bin fitter must see the abort after more than 64 and fewer than 128
@@ -1528,21 +1596,24 @@ show PHASE_BASELINE and then at most PHASE_FIT, and TRACK only PHASE_FIT, as
 the sequencer description gives. ``small_rollback`` applies the same check to
 its second IDENTIFY.
 
-==============================  ===================================================================
-Target                          Result
-==============================  ===================================================================
-``make test-small_rollback``    second IDENTIFY rolled back (``ERR_NOT_BETTER``) with all 64
-                                slopes apart from the live table, live table kept, TRACK
-                                candidate 64 of 64 equal to the model, 33 nodes differ with the
-                                rejected table
-``make test-small_load``        64 loaded slopes read back, VERIFY committed, TRACK candidate
-                                64 of 64 equal to the model, 33 nodes differ with the fit's table
-``make test-small_abort``       ABORT seen after 80 of 128 slope writes, ``ERR_ABORTED``, live
-                                table kept, 3,996 traffic pairs exact, TRACK candidate 64 of 64
-                                equal to the model
-``make test-small_phases``      IDENTIFY showed PHASE_BASELINE only, because the fit ended before
-                                the baseline, and TRACK PHASE_FIT only
-==============================  ===================================================================
+==================================  ===================================================================
+Target                              Result
+==================================  ===================================================================
+``make test-small_rollback``        second IDENTIFY rolled back (``ERR_NOT_BETTER``) with all 64
+                                    slopes apart from the live table, live table kept, TRACK
+                                    candidate 64 of 64 equal to the model, 33 nodes differ with the
+                                    rejected table
+``make test-small_load``            64 loaded slopes read back, VERIFY committed, TRACK candidate
+                                    64 of 64 equal to the model, 33 nodes differ with the fit's table
+``make test-small_abort``           ABORT seen after 80 of 128 slope writes, ``ERR_ABORTED``, live
+                                    table kept, 3,996 traffic pairs exact, TRACK candidate 64 of 64
+                                    equal to the model
+``make test-small_phases``          IDENTIFY showed PHASE_BASELINE only, because the fit ended before
+                                    the baseline, and TRACK PHASE_FIT only
+``make test-small_diverge_slow``    fails on the RTL without the step bound: -37.0, -36.8, -36.1,
+                                    -35.3, -34.4 and -33.3 dB at 2.2/Jmax (Jmax 1.0393), no rerun,
+                                    ERR_NOT_BETTER
+==================================  ===================================================================
 
 Design-review tests
 -------------------

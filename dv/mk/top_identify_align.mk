@@ -65,9 +65,10 @@ test-identify_align_loop20: $(TOP_TB_MACRO) $(ALIGN_INPUTS)
 	$(PYTHON) dv/tb/identify/score_align.py align_loop20 $(IDENTIFY_DIR)/align_loop20 \
 	  $(IDENTIFY_DIR)/align_loop20_reference
 
-# regenerates the committed PA delay and gain, the divergence detections and the tone carriers; the tests use the committed files
+# regenerates the committed PA delay and gain, the divergence detections and signals and the tone carriers; the tests use the committed files
 .PHONY: align-truth
 align-truth:
 	$(PYTHON) $(IDENTIFY_CASES)/align_truth.py --out $(IDENTIFY_CASES)
 	$(PYTHON) $(IDENTIFY_CASES)/step_bound_cases.py --out $(IDENTIFY_CASES)
+	$(PYTHON) $(IDENTIFY_CASES)/diverge_slow_cases.py --out $(IDENTIFY_CASES)
 	$(PYTHON) $(IDENTIFY_CASES)/align_tone_cases.py --out $(IDENTIFY_CASES)

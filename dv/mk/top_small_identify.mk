@@ -24,6 +24,8 @@ $(eval $(call small_identify_rule,small_abort,1400000))
 $(eval $(call small_identify_rule,small_load,1100000))
 $(eval $(call small_identify_rule,small_phases,900000))
 $(eval $(call small_identify_rule,small_rollback,1500000))
+$(eval $(call small_identify_rule,small_diverge_slow,1000000))
+test-small_diverge_slow: $(IDENTIFY_CASES)/diverge_tones_1024.hex $(IDENTIFY_CASES)/diverge_tones.txt
 
 # $(1) test, $(2) cycle limit, $(3) harness test name if not $(1); passes on
 # the testbench's own PASS line
@@ -47,3 +49,4 @@ $(eval $(call small_plain_rule,small_ref_chain,400000))
 $(eval $(call small_plain_rule,small_slip_tone,300000))
 test-small_slip_tone: $(IDENTIFY_CASES)/corner_tones_4096.hex $(IDENTIFY_CASES)/corner_tones.txt
 $(eval $(call small_plain_rule,small_diverge_floor,1200000,diverge_floor))
+$(eval $(call small_plain_rule,small_diverge_floor8192,3000000,diverge_floor8192))

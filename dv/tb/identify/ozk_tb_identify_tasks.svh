@@ -450,6 +450,35 @@
     if (rows.size() == 0) $fatal(1, "no steps in %s", path);
   endtask
 
+  // Step bound of the linear law on the register words, left out for a zero Jmax
+  function automatic bit step_over_bound(longint unsigned step, longint unsigned jmax,
+                                         longint unsigned init_gain);
+    return jmax != 0 && step * jmax > (init_gain << 13);
+  endfunction
+
+  // The model rows hold the error check alone, which is all the engine runs
+  // while the step is within the bound of CH_LOOP_GAIN.JMAX. A step over it
+  // is halved in iteration 1 and aborted there if the half is still over.
+  // known is cleared when the bound halves a step that the rows do not cover.
+  task automatic bound_expectation(input detection_t row, output detection_t expected, output bit known);
+    logic [31:0] loop_gain;
+    logic [31:0] step;
+    logic [31:0] init_gain;
+    reg_read(chain_reg(chain, CH_LOOP_GAIN), loop_gain);
+    reg_read(chain_reg(chain, CH_ALIGN_STEP), step);
+    reg_read(REG_ILC_INIT_GAIN, init_gain);
+    expected = row;
+    known = 1'b1;
+    if (step_over_bound(step[15:0], loop_gain[31:16], init_gain[15:0])) begin
+      expected.reruns = 1;
+      expected.first = 1;
+      expected.aborted = step_over_bound(step[15:0] >> 1, loop_gain[31:16], init_gain[15:0]);
+      known = expected.aborted;
+    end
+    info("step_bound", $sformatf("%.1f %0d %0d %0d %0d %0d %0d %0d", row.factor, step[15:0], loop_gain[31:16],
+                                 init_gain[15:0], expected.reruns, expected.first, expected.aborted, known));
+  endtask
+
   // error log, oldest first
   typedef struct {
     err_e code;

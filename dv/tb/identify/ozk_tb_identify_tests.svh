@@ -124,10 +124,13 @@
                      log_entries.size(), mismatches), 1'b0);
   endtask
 
-  // Steps from the model's file. A step that ends at or below 2/Jmax after
-  // its halvings must converge, a step the model aborts must end the job.
+  // Steps from the model's file, or from the step bound where CH_LOOP_GAIN
+  // holds a Jmax. A step that ends at or below 2/Jmax after its halvings must
+  // converge, a step the model aborts must end the job.
   task automatic test_diverge();
     detection_t steps[$];
+    detection_t expected;
+    bit known;
     err_e result;
     logic [31:0] status;
     logic [31:0] step_after;
@@ -155,6 +158,10 @@
     figures = "";
     foreach (steps[n]) begin
       write_step(chain, steps[n].factor / j_max);
+      bound_expectation(steps[n], expected, known);
+      if (!known) fail($sformatf("%.1f/Jmax: CH_LOOP_GAIN halves the step, which diverge.txt does not cover",
+                                 steps[n].factor));
+      steps[n] = expected;
       chain_status(status);
       live_bank = int'(status[1:0]) - 1;
       if (live_bank >= 0) read_theta(chain, live_bank, theta);

@@ -7,6 +7,10 @@
     logic [31:0] control;
     string prefix;
     string figures;
+    logic [31:0] loop_gain;
+    logic [31:0] init_gain;
+    int step;
+    bit bounded;
 
     estimate_bring_up(2048, 2, 1, 1'b1, 40.0, 43, 0.37, 0.83, -47.0);
     set_estimate(1, 2, 11, 1'b1);
@@ -40,6 +44,17 @@
     read_log();
     read_estimate("complete_");
     info("complete_result", $sformatf("%0d", result));
+
+    // K = 1 runs no error check, so only the step bound on the automatic step can end the job
+    reg_read(chain_reg(chain, CH_LOOP_GAIN), loop_gain);
+    reg_read(REG_ILC_INIT_GAIN, init_gain);
+    step = int'($floor(estimate_step * STEP_ONE + 0.5));
+    bounded = step_over_bound(step >> 1, loop_gain[31:16], init_gain[15:0]);
+    info("complete_bound", $sformatf("%0d %0d %0d %0d", step, loop_gain[31:16], init_gain[15:0], bounded));
+    if (bounded != (result == ERR_DIVERGED) || bounded != log_has(ERR_DIVERGED)) begin
+      fail($sformatf("complete job: code %0d with step 0x%04h, Jmax 0x%04h and init gain 0x%04h", result, step,
+                     loop_gain[31:16], init_gain[15:0]));
+    end
     figures = {figures, $sformatf(" complete job code %0d leaves CH_ALIGN_STEP %.4f", result, estimate_step)};
     finish({"automatic step:", figures}, 1'b1);
   endtask

@@ -3,7 +3,6 @@
   localparam int FLOOR_JOBS = 3;
   localparam int FLOOR_ITERATIONS = 8;
   localparam int FLOOR_LOG2_L = 4;
-  localparam int FLOOR_SAMPLES = 1024;
 
   // every setting the case leaves at its reset value
   string floor_reset_registers[] = '{
@@ -22,7 +21,8 @@
       "SOLVER_NORM_LIMIT",
       "MARGIN",
       "PEAK_TOLERANCE",
-      "CH0_PEAK_LIMIT"
+      "CH0_PEAK_LIMIT",
+      "CH0_LOOP_GAIN"
   };
 
   task automatic expect_reset_register(input string name, output logic [31:0] value);
@@ -42,7 +42,8 @@
     end
   endtask
 
-  task automatic test_diverge_floor();
+  // N of 1,024 plays the first half of the 2,048-sample signal
+  task automatic test_diverge_floor(input int floor_samples);
     err_e result;
     logic [31:0] value;
     logic [31:0] rho;
@@ -58,8 +59,8 @@
     chain = 0;
     open_files();
     configure_plant(1'b1, 40.0, 40, 0.3, 0.9, 30.0);
-    load_signal(2048, 1'b1);
-    samples = FLOOR_SAMPLES;
+    load_signal(floor_samples == 1024 ? 2048 : floor_samples, 1'b1);
+    samples = floor_samples;
     tracing = 1'b0;
     repeat (200) @(posedge clk);
 
@@ -77,16 +78,16 @@
     reg_read(chain_reg(chain, CH_ALIGN_STEP), value);
     if (value != 32'h2000) fail($sformatf("CH_ALIGN_STEP reads 0x%08h, expected 0x00002000", value));
     reg_write(REG_ILC_CTRL, 32'(FLOOR_ITERATIONS) | (32'd1 << 6) | (32'(FLOOR_LOG2_L) << 8) |
-              (32'($clog2(FLOOR_SAMPLES)) << 12));
+              (32'($clog2(floor_samples)) << 12));
 
-    figures = $sformatf("rho 0x%04h;", rho[15:0]);
+    figures = $sformatf("N %0d, rho 0x%04h;", floor_samples, rho[15:0]);
     diverged = 0;
     flagged = 0;
     for (int job = 1; job <= FLOOR_JOBS; job++) begin
       read_log();
       clear_hooks();
       start_job(JOB_IDENTIFY, chain);
-      wait_job(400000, 1'b1, result);
+      wait_job(floor_samples == 1024 ? 400000 : 1600000, 1'b1, result);
       count_update_reruns(FLOOR_ITERATIONS, reruns, first_rerun);
       read_log();
       reg_read(chain_reg(chain, CH_NMSE_CAND_ERR), cand_err);

@@ -212,6 +212,8 @@
 
   task automatic test_small_corners();
     detection_t steps[$];
+    detection_t expected;
+    bit known;
     string figures;
     err_e result;
     logic [31:0] word;
@@ -268,6 +270,10 @@
     foreach (steps[n]) begin
       if (steps[n].factor / real'(1 << steps[n].reruns) < 2.0) continue;
       write_step(chain, steps[n].factor / j_max);
+      bound_expectation(steps[n], expected, known);
+      if (!known) fail($sformatf("%.1f/Jmax: CH_LOOP_GAIN halves the step, which diverge.txt does not cover",
+                                 steps[n].factor));
+      steps[n] = expected;
       read_log();
       clear_hooks();
       start_job(JOB_IDENTIFY, chain);

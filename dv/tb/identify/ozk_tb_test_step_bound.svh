@@ -1,6 +1,8 @@
   // linear-law steps just inside and just outside 2/Jmax, against the model's detections
   task automatic test_step_bound();
     detection_t steps[$];
+    detection_t expected;
+    bit known;
     err_e result;
     int reruns;
     int first_rerun;
@@ -22,6 +24,10 @@
     figures = "";
     foreach (steps[n]) begin
       write_step(chain, steps[n].factor / j_max);
+      bound_expectation(steps[n], expected, known);
+      if (!known) fail($sformatf("%.1f/Jmax: CH_LOOP_GAIN halves the step, which step_bound.txt does not cover",
+                                 steps[n].factor));
+      steps[n] = expected;
       read_log();
       clear_hooks();
       start_job(JOB_IDENTIFY, chain);

@@ -80,6 +80,13 @@ package ozk_plant_pkg;
     real drift_phase_target;
     real drift_rate;
 
+    // x (1 + a1 |x|^2 + a2 |x|^4) in place of the Rapp model when set
+    bit poly;
+    real a1_re;
+    real a1_im;
+    real a2_re;
+    real a2_im;
+
     real x_re[PA_TAPS];
     real x_im[PA_TAPS];
     real w_re[PA_TAPS];
@@ -110,7 +117,20 @@ package ozk_plant_pkg;
       drift_gain_target = 0.0;
       drift_phase_target = 0.0;
       drift_rate = 0.0;
+      poly = 1'b0;
+      a1_re = 0.0;
+      a1_im = 0.0;
+      a2_re = 0.0;
+      a2_im = 0.0;
       clear();
+    endfunction
+
+    function void set_poly(real a1_real, real a1_imag, real a2_real, real a2_imag);
+      poly = 1'b1;
+      a1_re = a1_real;
+      a1_im = a1_imag;
+      a2_re = a2_real;
+      a2_im = a2_imag;
     endfunction
 
     function void clear();
@@ -168,7 +188,12 @@ package ozk_plant_pkg;
 
       // static AM/AM and AM/PM
       r = $sqrt(v_re * v_re + v_im * v_im);
-      if (r > 0.0) begin
+      if (poly) begin
+        c = 1.0 + a1_re * r * r + a2_re * r * r * r * r;
+        s = a1_im * r * r + a2_im * r * r * r * r;
+        w_re[0] = gain * (v_re * c - v_im * s);
+        w_im[0] = gain * (v_re * s + v_im * c);
+      end else if (r > 0.0) begin
         a = gain * r /
             $pow(1.0 + $pow(gain * r / saturation, 2.0 * smoothness), 1.0 / (2.0 * smoothness));
         phi = pm_alpha * r * r / (1.0 + pm_beta * r * r);

@@ -4,7 +4,8 @@
 `OZK_TB_TEST("bypass", test_bypass())
 
 `include "ozk_tb_test_diverge_floor.svh"
-`OZK_TB_TEST("diverge_floor", test_diverge_floor())
+`OZK_TB_TEST("diverge_floor", test_diverge_floor(1024))
+`OZK_TB_TEST("diverge_floor8192", test_diverge_floor(8192))
 
 `include "ozk_tb_test_errors.svh"
 `OZK_TB_TEST("errors", test_errors())
@@ -43,6 +44,9 @@
 `include "ozk_tb_test_small_corners.svh"
 `OZK_TB_TEST("small_abort_phases", test_small_abort_phases())
 `OZK_TB_TEST("small_corners", test_small_corners())
+
+`include "ozk_tb_test_small_diverge_slow.svh"
+`OZK_TB_TEST("small_diverge_slow", test_small_diverge_slow())
 
 `include "ozk_tb_test_small_identify.svh"
 `OZK_TB_TEST("small_identify", test_small_identify())
