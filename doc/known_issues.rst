@@ -400,10 +400,16 @@ Weaknesses
        halve a step that would converge. In the model of
        ``identify_step_bound`` the error of 2.5/Jmax grows by 2.7 dB from
        iteration 2 to 3, 0.3 dB short of rho = 2.0, so the detection in
-       iteration 4 that the test expects rests on that margin. A step
-       halved by the bound in iteration 1 starts its error check from
-       R = E(1), not 2 E(1), because the description sets R to the norm of
-       the detecting pass.
+       iteration 4 that the test expects rests on that margin.
+   * - Abort after a halving by the step bound
+     - A step halved by the bound in iteration 1 starts its error check
+       from R = E(1), not 2 E(1), because the ILC engine description sets R
+       to the norm of the detecting pass. Where the loop starts at the ORx
+       noise, E(2) is about ``(1 + (gamma * J)^2) * E(1)``, so a halved step
+       that is stable is aborted in iteration 2. ``make study-divergence``
+       shows this on its linear PA in 55 of 80 runs at 2.2/Jmax, 68 at
+       2.5/Jmax and 74 at 3/Jmax. Without a Jmax none of these runs is
+       aborted.
    * - Length of the power-on reset
      - The top-level runs print a power-on reset of 8 clocks, while
        ``i_rst_n`` is low for 9 clocks in them.

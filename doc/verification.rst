@@ -153,32 +153,37 @@ ILC, GMP fit, actuator, PA with memory    -24.6 dB without DPD, -63.6 dB with th
 ========================================  ====================================================
 
 ``make study-divergence`` runs the model's ILC over ORx SNR of 20 to 60 dB,
-L = 1, 4, 16 and 64, N = 1,024 and 8,192 and two seeds, on the memoryless PA
-and the PA with memory, with 8 iterations and the Jmax of the first capture
-in ``CH_LOOP_GAIN`` or none. It takes about a minute. Each row below holds 80
-runs.
+L = 1, 4, 16 and 64, N = 1,024 and 8,192 and two seeds, with 8 iterations
+and the Jmax of the first capture in ``CH_LOOP_GAIN`` or none. It uses the
+memoryless PA, the PA with memory and a linear PA, whose loop starts at the
+ORx noise, and takes under a minute. Each entry below counts 80 runs.
 
-=============  ==========  ======================  ======================
-PA             Step        Jmax measured           No Jmax
-=============  ==========  ======================  ======================
-either         0.5 to 1.9  no detection            no detection
-memoryless     2.2         80 halved in iteration  64 halved (iterations
-                           1, none aborted         5 to 8)
-memoryless     2.5, 3.0    80 halved in iteration  72 and 76 halved
-                           1, none aborted
-memoryless     5.0         80 aborted in           67 aborted, 13 halved
-                           iteration 1
-with memory    2.2         80 halved in iteration  none flagged
-                           1, none aborted
-with memory    2.5, 3.0    80 halved in iteration  35 and 74 halved
-                           1, none aborted
-with memory    5.0         80 aborted in           29 aborted, 51 halved
-                           iteration 1
-=============  ==========  ======================  ======================
+===========  ==========  ==========================  ==========================
+PA           Step        Jmax measured               No Jmax
+===========  ==========  ==========================  ==========================
+every PA     0.5 to 1.5  no detection                no detection
+memoryless   1.9         no detection                no detection
+memoryless   2.2         80 halved in iteration 1    64 halved in iterations
+                                                     5 to 8
+memoryless   2.5, 3.0    80 halved in iteration 1    72 and 76 halved
+memoryless   5.0         80 aborted in iteration 1   67 aborted, 13 halved
+with memory  1.9         no detection                no detection
+with memory  2.2         80 halved in iteration 1    none flagged
+with memory  2.5, 3.0    80 halved in iteration 1    35 and 74 halved
+with memory  5.0         80 aborted in iteration 1   29 aborted, 51 halved
+linear       1.9         55 halved                   55 halved
+linear       2.2         25 halved, 55 aborted       69 halved
+linear       2.5, 3.0    12 and 6 halved, 68 and 74  74 and 76 halved
+                         aborted
+linear       5.0         80 aborted in iteration 1   69 aborted, 11 halved
+===========  ==========  ==========================  ==========================
 
-Steps are given as multiples of 1/Jmax of the measured word. No stable step
-ended in an abort, and every step above the bound was flagged once its Jmax
-was measured.
+Steps are multiples of 1/Jmax of the measured word. No step below the bound
+ended in an abort, and every step above it was flagged once its Jmax was
+measured. On the linear PA a step halved by the bound in iteration 1 is
+aborted in iteration 2 in most runs although the halved step is stable,
+because the error check then compares E(2) with rho times E(1) instead of
+2 E(1).
 
 The CORDIC result means that the specified arithmetic, which rounds the final
 magnitude down, gives slightly less than 12 significant bits for magnitudes

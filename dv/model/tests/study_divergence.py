@@ -3,7 +3,8 @@
 
 Steps below the step bound must never end in a divergence abort, and steps
 above it must be flagged, with the Jmax measured in iteration 1 and with no
-Jmax (error check alone)."""
+Jmax (error check alone). The linear PA has no distortion, so its loop
+starts at the ORx noise."""
 import os
 import sys
 
@@ -25,11 +26,16 @@ UNSTABLE = (2.2, 2.5, 3.0, 5.0)
 SEEDS = (1, 2)
 
 
+PAS = ("static", "memory", "linear")
+
+
 class Loop:
     """Aligned loop in steady state: PA, ORx noise averaged over L, and c = 1/g from u1."""
 
-    def __init__(self, memory, yd, snr_db, repetitions, seed):
+    def __init__(self, kind, yd, snr_db, repetitions, seed):
+        memory = kind == "memory"
         pa = plant.amplifier(memory)
+        self.linear = kind == "linear"
         self.pa = pa
         length = yd.size
         self.input_response = np.fft.fft(pa.in_taps, length) if memory else None
@@ -43,7 +49,7 @@ class Loop:
 
     def output(self, u):
         v = u if self.input_response is None else np.fft.ifft(np.fft.fft(u) * self.input_response)
-        w = self.pa.static(v)
+        w = v if self.linear else self.pa.static(v)
         return w if self.output_response is None else np.fft.ifft(np.fft.fft(w) * self.output_response)
 
     def measure(self, u):
@@ -59,7 +65,7 @@ def signal(length):
 def main():
     signals = {length: signal(length) for length in LENGTHS}
     rows = {}
-    for memory in (0, 1):
+    for memory in PAS:
         for length in LENGTHS:
             yd = signals[length]
             for snr_db in SNRS_DB:
@@ -93,11 +99,11 @@ def main():
         firsts = [r.detected_at[0] for r in results if r.detected_at]
         first = f"{min(firsts)}-{max(firsts)}" if firsts else "-"
         worst = max(r.nmse[-1] for r in results)
-        print(f"{'memory' if memory else 'static':7} {factor:9.2f}  {'read' if bound else 'none':5} "
+        print(f"{memory:7} {factor:9.2f}  {'read' if bound else 'none':5} "
               f"{len(results):5} {halved:7} {aborted:8} {flagged:8}  {first:5}  {worst:6.1f} dB")
         if factor in STABLE and aborted:
             cases = [(n, s, l) for n, s, l, r in runs if r.aborted]
-            failures.append(f"{factor}/Jmax, PA {'with' if memory else 'without'} memory, Jmax "
+            failures.append(f"{factor}/Jmax, PA {memory}, Jmax "
                             f"{'read' if bound else 'none'}: {aborted} aborts, e.g. N, SNR, L {cases[:3]}")
         if factor in UNSTABLE and bound and flagged != len(results):
             failures.append(f"{factor}/Jmax with Jmax read: {len(results) - flagged} runs not flagged")
