@@ -75,6 +75,16 @@ Checks that fail or do not run
        ERR_NOT_BETTER. The error has doubled over its smallest value since
        iteration 2 by iteration 6, where the requirement calls for a
        detection at the latest.
+   * - ``identify_diverge_slow``
+     - The same on the Macro build at 2.5/Jmax (Jmax 1.1597): -29.6,
+       -28.9, -28.1, -27.2, -26.1 and -25.0 dB, no rerun, ERR_NOT_BETTER.
+   * - ``ILC_RHO`` reset value
+     - The RTL resets ``ILC_RHO`` to 0x3000, and the register description
+       gives 0x2000. ``top_reset``, ``top_regs``,
+       ``identify_diverge_floor``, ``identify_diverge_floor8192``,
+       ``small_diverge_floor`` and ``small_diverge_floor8192`` fail on that
+       read alone. The jobs of the floor tests at N = 1,024 and 8,192 end
+       without a divergence or a halving at the RTL's rho of 3.0.
    * - Size of the flip-flop LUTs and the correlator
      - In one actuator, LUT storage and its read multiplexers are 47 % of the
        cells and the complex multipliers 37 %. A correlator of 64 lanes is

@@ -1586,7 +1586,9 @@ drawn from seed 7, whose error doubles within the six iterations when no
 detection is made, while most seeds grow more slowly. The model of
 ``diverge_slow_cases.py``, aligned exactly, gives -37.0 to -33.4 dB over
 iterations 1 to 6 without the bound and a halving in iteration 1 with it,
-after which the error settles near -54 dB.
+after which the error settles near -54 dB. ``identify_diverge_slow`` runs the same sequence on
+the Macro build with the PA with memory, the 1,024-sample NR signal of the
+identification tests, a loop delay of 94.3 samples and 2.5/Jmax.
 
 ``small_abort`` sends ABORT to a second IDENTIFY after 80 slope writes of its
 fit. The bin fitter must see the abort after more than 64 and fewer than 128
@@ -1601,24 +1603,27 @@ show PHASE_BASELINE and then at most PHASE_FIT, and TRACK only PHASE_FIT, as
 the sequencer description gives. ``small_rollback`` applies the same check to
 its second IDENTIFY.
 
-==================================  ===================================================================
-Target                              Result
-==================================  ===================================================================
-``make test-small_rollback``        second IDENTIFY rolled back (``ERR_NOT_BETTER``) with all 64
-                                    slopes apart from the live table, live table kept, TRACK
-                                    candidate 64 of 64 equal to the model, 33 nodes differ with the
-                                    rejected table
-``make test-small_load``            64 loaded slopes read back, VERIFY committed, TRACK candidate
-                                    64 of 64 equal to the model, 33 nodes differ with the fit's table
-``make test-small_abort``           ABORT seen after 80 of 128 slope writes, ``ERR_ABORTED``, live
-                                    table kept, 3,996 traffic pairs exact, TRACK candidate 64 of 64
-                                    equal to the model
-``make test-small_phases``          IDENTIFY showed PHASE_BASELINE only, because the fit ended before
-                                    the baseline, and TRACK PHASE_FIT only
-``make test-small_diverge_slow``    fails on the RTL without the step bound: -37.0, -36.8, -36.1,
-                                    -35.3, -34.4 and -33.3 dB at 2.2/Jmax (Jmax 1.0393), no rerun,
-                                    ERR_NOT_BETTER
-==================================  ===================================================================
+====================================  ===================================================================
+Target                                Result
+====================================  ===================================================================
+``make test-small_rollback``          second IDENTIFY rolled back (``ERR_NOT_BETTER``) with all 64
+                                      slopes apart from the live table, live table kept, TRACK
+                                      candidate 64 of 64 equal to the model, 33 nodes differ with the
+                                      rejected table
+``make test-small_load``              64 loaded slopes read back, VERIFY committed, TRACK candidate
+                                      64 of 64 equal to the model, 33 nodes differ with the fit's table
+``make test-small_abort``             ABORT seen after 80 of 128 slope writes, ``ERR_ABORTED``, live
+                                      table kept, 3,996 traffic pairs exact, TRACK candidate 64 of 64
+                                      equal to the model
+``make test-small_phases``            IDENTIFY showed PHASE_BASELINE only, because the fit ended before
+                                      the baseline, and TRACK PHASE_FIT only
+``make test-small_diverge_slow``      fails on the RTL without the step bound: -37.0, -36.8, -36.1,
+                                      -35.3, -34.4 and -33.3 dB at 2.2/Jmax (Jmax 1.0393), no rerun,
+                                      ERR_NOT_BETTER
+``make test-identify_diverge_slow``   fails on the RTL without the step bound: -29.6, -28.9, -28.1,
+                                      -27.2, -26.1 and -25.0 dB at 2.5/Jmax (Jmax 1.1597), no rerun,
+                                      ERR_NOT_BETTER
+====================================  ===================================================================
 
 Design-review tests
 -------------------

@@ -1,6 +1,6 @@
 # identification tests, on the Macro build of the top-level harness
 
-IDENTIFY_SCORED := linear gain bitexact selection average abort_armed
+IDENTIFY_SCORED := linear gain bitexact selection average abort_armed diverge_slow
 
 IDENTIFY_DIR := $(BUILD)/identify_tb
 IDENTIFY_CASES := dv/tests/cases
@@ -30,6 +30,7 @@ $(eval $(call identify_rule,clocks,1200000))
 $(eval $(call identify_rule,diverge,600000))
 $(eval $(call identify_rule,diverge_floor,1200000))
 $(eval $(call identify_rule,diverge_floor8192,3000000))
+$(eval $(call identify_rule,diverge_slow,1000000))
 $(eval $(call identify_rule,gain,600000))
 $(eval $(call identify_rule,linear,600000))
 $(eval $(call identify_rule,rollback,400000))

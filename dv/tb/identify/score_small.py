@@ -3,7 +3,6 @@
 import sys
 
 import numpy as np
-from scipy import optimize
 
 import score_identify as common
 from ozk_model import actuator, bin_fit, metrics
@@ -16,9 +15,6 @@ LUT_NODES = 64
 ERR_NONE = 0
 ERR_NOT_BETTER = 12
 ERR_ABORTED = 13
-ERR_DIVERGED = 8
-PHASE_CAPTURE = 4
-PHASE_UPDATE = 6
 PHASE_FIT = 7
 PHASE_BASELINE = 10
 MARGIN_ONE = 4096
@@ -38,13 +34,6 @@ X_COHERENCE_MIN = 0.5
 
 # lags tried when the latency is fitted from the record
 LATENCY_SEARCH = range(0, 48)
-
-# A divergence must be flagged by the iteration in which the error has
-# doubled over its smallest value since iteration 2. After a halving the
-# last error may lie at most SETTLED_DB above the smallest since.
-DOUBLED = 2.0
-SETTLED_DB = 1.0
-CAPTURE_MARGIN = 64
 
 
 def read_lut(run, name):
@@ -515,100 +504,6 @@ def score_swaps(run, trace):
     return "; ".join(figures)
 
 
-def aligned_nmse_db(y, yd):
-    """NMSE of one period against yd with the best complex gain and circular fractional delay."""
-    frequency = np.fft.fftfreq(len(yd))
-    spectrum = np.fft.fft(y)
-    desired = np.fft.fft(yd)
-    lag = int(np.argmax(np.abs(np.fft.ifft(spectrum * np.conj(desired)))))
-
-    def error(delay):
-        shifted = desired * np.exp(-2j * np.pi * frequency * delay)
-        gain = np.vdot(shifted, spectrum) / np.vdot(shifted, shifted)
-        return np.sum(np.abs(spectrum - gain * shifted) ** 2) / np.sum(np.abs(gain * shifted) ** 2)
-
-    best = optimize.minimize_scalar(error, bounds=(lag - 1, lag + 1), method="bounded",
-                                    options={"xatol": 1e-6})
-    return 10 * np.log10(best.fun)
-
-
-def first_doubling(scores, start):
-    """First iteration after start + 1 whose error exceeds twice the smallest since start."""
-    for k in range(start + 1, len(scores) + 1):
-        if scores[k - 1] - min(scores[start - 1:k - 1]) > 10 * np.log10(DOUBLED):
-            return k
-    return None
-
-
-def score_diverge_slow(run, trace):
-    """NMSE of every played u(k) at the PA output, against the divergence flags of the job."""
-    figures = []
-    samples = run.value("samples", int)
-
-    # yd is one period of the chain input, which repeats every N samples
-    pairs = samples // 2
-    if not np.all(trace["tx_valid"][:2 * pairs]):
-        raise ValueError("the chain input is not valid on every clock of its first two periods")
-    if not np.array_equal(trace["tx"][:pairs], trace["tx"][pairs:2 * pairs]):
-        raise ValueError(f"the chain input does not repeat after {samples} samples")
-    yd = trace["tx"][:pairs].reshape(-1) / 32768.0
-    jmin, jmax = (int(v) for v in run.value("loop_gain").split())
-    step = run.value("step", int)
-    init_gain = run.value("init_gain", int)
-    result = run.value("result", int)
-    reruns, first_rerun = (int(v) for v in run.value("reruns").split())
-    iterations = run.value("iterations", int)
-    run.check(step * jmax > init_gain << 13,
-              f"step 0x{step:04X} with Jmax 0x{jmax:04X} and init gain 0x{init_gain:04X} is not above 2/Jmax")
-    figures.append(f"Jmin {jmin / 4096:.4f}, Jmax {jmax / 4096:.4f}, step {step / 8192:.4f} "
-                   f"= {step * jmax / 8192 / 4096:.3f}/Jmax")
-
-    # end of the capture of each iteration, from the phase log
-    start = run.value("job_start", int)
-    events = [e[1] for e in common.read_phases(run) if e[0] == "phase" and e[1][0] >= start]
-    capture_end = {}
-    last_update = 0
-    for n, (cycle, phase, iteration) in enumerate(events):
-        if phase == PHASE_CAPTURE and iteration >= 1 and n + 1 < len(events):
-            capture_end[iteration] = events[n + 1][0]
-        if phase == PHASE_UPDATE:
-            last_update = iteration
-    aborted = result == ERR_DIVERGED
-    reached = last_update if aborted else iterations
-    scores = []
-    for k in range(1, reached + 1):
-        if k not in capture_end:
-            raise ValueError(f"no capture of iteration {k} in the phase log")
-        last = capture_end[k] - CAPTURE_MARGIN
-        rows = common.rows_between(trace, last - samples // 2 + 1, last)
-        scores.append(aligned_nmse_db(trace["pa"][rows].reshape(-1), yd))
-    figures.append("NMSE of u(k) at the PA output " + " ".join(f"{v:.1f}" for v in scores) + " dB")
-    figures.append(f"code {result}, {reruns} update reruns (iteration {first_rerun})")
-
-    # flagged by the iteration in which the error has doubled
-    flagged = first_rerun if reruns else (last_update if aborted else None)
-    doubled = first_doubling(scores, 2)
-    if doubled is not None:
-        run.check(flagged is not None and flagged <= doubled,
-                  f"the error of iteration {doubled} is {scores[doubled - 1]:.1f} dB, more than twice the "
-                  f"smallest since iteration 2 ({min(scores[1:doubled - 1]):.1f} dB), and the divergence "
-                  f"was {'first flagged in iteration %d' % flagged if flagged else 'never flagged'}")
-
-    # after a halving the error settles, or the job ends with ERR_DIVERGED
-    if reruns and first_rerun < len(scores):
-        again = first_doubling(scores, first_rerun + 1)
-        if again is not None:
-            run.check(aborted and last_update <= again,
-                      f"after the halving in iteration {first_rerun} the error doubled again by iteration "
-                      f"{again}, and the job ended with code {result} after iteration {last_update}")
-        if not aborted:
-            after = scores[first_rerun:]
-            run.check(after[-1] - min(after) <= SETTLED_DB,
-                      f"after the halving in iteration {first_rerun} the error grows from "
-                      f"{min(after):.1f} dB to {after[-1]:.1f} dB")
-    return "; ".join(figures)
-
-
 def main():
     test, folder = sys.argv[1], sys.argv[2]
     return common.score_main(test, test, folder, {
@@ -620,7 +515,7 @@ def main():
         "small_load": lambda run: score_load(run, common.read_trace(run)),
         "small_abort": lambda run: score_abort(run, common.read_trace(run)),
         "small_phases": lambda run: score_phases(run, common.read_trace(run)),
-        "small_diverge_slow": lambda run: score_diverge_slow(run, common.read_trace(run)),
+        "small_diverge_slow": lambda run: common.score_diverge_slow(run, common.read_trace(run)),
     })
 
 

@@ -7,6 +7,8 @@
 `OZK_TB_TEST("diverge_floor", test_diverge_floor(1024))
 `OZK_TB_TEST("diverge_floor8192", test_diverge_floor(8192))
 
+`include "ozk_tb_test_diverge_slow.svh"
+
 `include "ozk_tb_test_errors.svh"
 `OZK_TB_TEST("errors", test_errors())
 
@@ -45,8 +47,7 @@
 `OZK_TB_TEST("small_abort_phases", test_small_abort_phases())
 `OZK_TB_TEST("small_corners", test_small_corners())
 
-`include "ozk_tb_test_small_diverge_slow.svh"
-`OZK_TB_TEST("small_diverge_slow", test_small_diverge_slow())
+`OZK_TB_TEST("small_diverge_slow", test_diverge_slow(2.2))
 
 `include "ozk_tb_test_small_identify.svh"
 `OZK_TB_TEST("small_identify", test_small_identify())
@@ -103,6 +104,7 @@
 
 `OZK_TB_TEST("clocks", test_clocks())
 `OZK_TB_TEST("diverge", test_diverge())
+`OZK_TB_TEST("diverge_slow", test_diverge_slow(2.5))
 
 `include "ozk_tb_test_enable_hold.svh"
 `OZK_TB_TEST("enable_hold", test_enable_hold())

@@ -1,18 +1,13 @@
-  // A step of 2.2/Jmax on a mildly compressing memoryless PA. The error of
-  // such a loop grows by about a decibel an iteration, which an error check
-  // with a large rho never sees within K = 6.
+  // A step just above 2/Jmax on a mildly compressing PA. The error of such a
+  // loop grows by up to a decibel an iteration, which an error check with a
+  // large rho never sees within K = 6.
 
-  localparam string SLOW_SIGNAL = "diverge_tones_1024";
-  localparam int SLOW_SAMPLES = 1024;
-  localparam int SLOW_LOOP_DELAY = 83;
-  localparam real SLOW_LOOP_FRAC = 0.11;
-  localparam real SLOW_SNR_DB = 60.0;
-  localparam real SLOW_ORX_GAIN = 0.9;
-  localparam real SLOW_STEP_JMAX = 2.2;
   localparam int SLOW_ITERATIONS = 6;
   localparam int SLOW_LOG2_L = 2;
+  localparam real SLOW_SNR_DB = 60.0;
+  localparam real SLOW_ORX_GAIN = 0.9;
 
-  task automatic load_slow_signal(output real rms);
+  task automatic load_slow_signal(input string signal, output real rms);
     string path;
     string name;
     int fd;
@@ -22,13 +17,13 @@
     path = {case_dir, "/diverge_tones.txt"};
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
-    if ($fscanf(fd, "%s %f %f %f %f", name, rms, peak, low, high) != 5 || name != SLOW_SIGNAL) begin
-      $fatal(1, "no line for %s in %s", SLOW_SIGNAL, path);
+    if ($fscanf(fd, "%s %f %f %f %f", name, rms, peak, low, high) != 5 || name != signal) begin
+      $fatal(1, "no line for %s in %s", signal, path);
     end
     $fclose(fd);
-    signal_name = SLOW_SIGNAL;
-    samples = SLOW_SAMPLES;
-    driver[chain].load({case_dir, "/", SLOW_SIGNAL, ".hex"});
+    signal_name = signal;
+    samples = 1024;
+    driver[chain].load({case_dir, "/", signal, ".hex"});
     driver[chain].source = SOURCE_FILE;
     driver[chain].valid_percent = 100;
     driver[chain].slot_pairs = 64;
@@ -37,7 +32,9 @@
     info("signal_rms", $sformatf("%.9f", rms));
   endtask
 
-  task automatic test_small_diverge_slow();
+  // Small-cell: tones into the polynomial PA at a loop delay of 83.11.
+  // Macro: the 1,024-sample NR signal into the PA with memory.
+  task automatic test_diverge_slow(input real step_jmax);
     err_e result;
     logic [31:0] word;
     logic [31:0] init_gain;
@@ -51,18 +48,27 @@
 
     chain = 0;
     open_files();
-    configure_plant(1'b0, SLOW_SNR_DB, SLOW_LOOP_DELAY - 2 * (ACT_LATENCY - 1), SLOW_LOOP_FRAC,
-                    SLOW_ORX_GAIN, 30.0);
+`ifdef OZK_TB_SMALL
+    configure_plant(1'b0, SLOW_SNR_DB, 83 - 2 * (ACT_LATENCY - 1), 0.11, SLOW_ORX_GAIN, 30.0);
     u_plant.pa[chain].set_poly(-0.18, 0.07, 0.04, -0.02);
-    load_slow_signal(rms);
+    load_slow_signal("diverge_tones_1024", rms);
     u_plant.orx.signal_rms = rms * SLOW_ORX_GAIN;
+`else
+    configure_plant(1'b1, SLOW_SNR_DB, 40, 0.3, SLOW_ORX_GAIN, 30.0);
+    load_signal(1024, 1'b1);
+`endif
     tracing = 1'b0;
     repeat (200) @(posedge clk);
     reg_write(REG_IRQ_ENABLE, 32'h3);
+`ifndef OZK_TB_SMALL
+    write_datapath(chain);
+    reg_write(REG_SOLVER_LOADING, SOLVER_LOADING);
+    relax_norm_limit();
+`endif
 
     // loop gain measured by an identification that estimates the alignment
-    reg_write(REG_ILC_CTRL, 32'd1 | (32'(SLOW_LOG2_L) << 8) | (32'($clog2(SLOW_SAMPLES)) << 12));
-    run_traffic(SLOW_SAMPLES, "bypass");
+    reg_write(REG_ILC_CTRL, 32'd1 | (32'(SLOW_LOG2_L) << 8) | (32'($clog2(samples)) << 12));
+    run_traffic(samples, "bypass");
     read_log();
     clear_hooks();
     start_job(JOB_IDENTIFY, chain);
@@ -84,11 +90,11 @@
     end
     reg_write(chain_reg(chain, CH_CTRL), 32'h0);
 
-    // 2.2/Jmax in Q3.13 from the Q4.12 Jmax, rounded to nearest
-    step = int'($floor(SLOW_STEP_JMAX * 8192.0 * 4096.0 / real'(jmax) + 0.5));
+    // the step in Q3.13 from the Q4.12 Jmax, rounded to nearest
+    step = int'($floor(step_jmax * 8192.0 * 4096.0 / real'(jmax) + 0.5));
     reg_write(chain_reg(chain, CH_ALIGN_STEP), 32'(step));
     reg_write(REG_ILC_CTRL, 32'(SLOW_ITERATIONS) | (32'd1 << 6) | (32'(SLOW_LOG2_L) << 8) |
-              (32'($clog2(SLOW_SAMPLES)) << 12));
+              (32'($clog2(samples)) << 12));
     reg_read(REG_ILC_INIT_GAIN, init_gain);
     reg_read(REG_ILC_RHO, rho);
     info("step", $sformatf("%0d", step));
@@ -96,7 +102,7 @@
     info("rho", $sformatf("%0d", rho[15:0]));
     info("iterations", $sformatf("%0d", SLOW_ITERATIONS));
 
-    run_traffic(SLOW_SAMPLES, "bypass2");
+    run_traffic(samples, "bypass2");
     read_log();
     clear_hooks();
     tracing = 1'b1;
