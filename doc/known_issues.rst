@@ -67,17 +67,24 @@ Checks that fail or do not run
      - Yosys ``read_slang`` drops the RTL's own concurrent assertions, with or
        without ``|->``, so the proofs check only the properties in the formal
        wrappers.
-   * - ``model_selfcheck``
-     - With the divergence rule of the ILC description (a reference norm
-       of twice E(1), then E(2) and the smallest norm since, rho of 3.0 at
-       reset) the model does not flag gamma = 2.2/Jmax on the noiseless
-       memoryless PA of the self-check in 8 iterations, nor in 15. Its error
-       norm settles near -30.7 dB and then grows by about 0.3 dB an
-       iteration, so it never exceeds three times the reference. The
-       requirement that divergence above 2/Jmax is flagged therefore does
-       not hold at 2.2/Jmax. The model flags 2.5/Jmax in iteration 6 and
-       3/Jmax in iteration 4, and halves 5/Jmax in iteration 2 and aborts it
-       in iteration 6.
+   * - ``small_diverge_slow``
+     - The RTL applies no step bound and resets rho to 3.0. At 2.2/Jmax
+       (Jmax 1.0393 read in ``CH_LOOP_GAIN``) the error of the played u(k)
+       at the PA output is -37.0, -36.8, -36.1, -35.3, -34.4 and -33.3 dB
+       in iterations 1 to 6, no update pass is rerun and the job ends with
+       ERR_NOT_BETTER. The error has doubled over its smallest value since
+       iteration 2 by iteration 6, where the requirement calls for a
+       detection at the latest.
+   * - ``identify_diverge_slow``
+     - The same on the Macro build at 2.5/Jmax (Jmax 1.1597): -29.6,
+       -28.9, -28.1, -27.2, -26.1 and -25.0 dB, no rerun, ERR_NOT_BETTER.
+   * - ``ILC_RHO`` reset value
+     - The RTL resets ``ILC_RHO`` to 0x3000, and the register description
+       gives 0x2000. ``top_reset``, ``top_regs``,
+       ``identify_diverge_floor``, ``identify_diverge_floor8192``,
+       ``small_diverge_floor`` and ``small_diverge_floor8192`` fail on that
+       read alone. The jobs of the floor tests at N = 1,024 and 8,192 end
+       without a divergence or a halving at the RTL's rho of 3.0.
    * - Size of the flip-flop LUTs and the correlator
      - In one actuator, LUT storage and its read multiplexers are 47 % of the
        cells and the complex multipliers 37 %. A correlator of 64 lanes is
@@ -392,13 +399,20 @@ Weaknesses
        fails under the earlier divergence rule only through its count of
        halvings, on one ORx seed.
    * - Divergence margins
-     - On the memory PA the sample-wise Jmax overstates the in-band gain,
-       and a step of 2.5/Jmax at N = 1,024 grows the error norm by about
-       1.23 times an iteration, which the rule does not flag within K = 5.
-       In the model of ``identify_diverge`` the abort of 5/Jmax rests on
-       E(4)/E(2) = 3.3 against rho = 3.0. A start with the PA distortion
-       below the averaged ORx noise and gamma J above about 1.85 can be
-       flagged although it converges.
+     - The step bound flags a step above 2/Jmax in iteration 1 only when
+       ``CH_LOOP_GAIN.JMAX`` holds a measurement of the loop in use. With no
+       Jmax measured (``ALIGN_FIXED`` after reset, or a chain never
+       estimated) and under the gain law only the error check applies, and
+       it flags a growing error once it has doubled. In the model
+       self-check, 2.2/Jmax on the noiseless memoryless PA is then flagged
+       only in iteration 13. In ``make study-divergence`` the error check
+       alone flags 2.2/Jmax on the PA with memory in none of 80 runs of
+       8 iterations, and 2.5/Jmax in 35 of 80. On the PA with memory the
+       sample-wise Jmax overstates the in-band loop gain, so the bound can
+       halve a step that would converge. In the model of
+       ``identify_step_bound`` the error of 2.5/Jmax grows by 2.7 dB from
+       iteration 2 to 3, 0.3 dB short of rho = 2.0, so the detection in
+       iteration 4 that the test expects rests on that margin.
    * - Wall-clock guards seen as kills
      - ``scripts/mutants.py`` counts a run stopped by the ``timeout`` guard
        of a make target as a time-out only when make reports exit status

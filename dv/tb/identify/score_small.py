@@ -515,6 +515,7 @@ def main():
         "small_load": lambda run: score_load(run, common.read_trace(run)),
         "small_abort": lambda run: score_abort(run, common.read_trace(run)),
         "small_phases": lambda run: score_phases(run, common.read_trace(run)),
+        "small_diverge_slow": lambda run: common.score_diverge_slow(run, common.read_trace(run)),
     })
 
 
