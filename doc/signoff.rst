@@ -733,15 +733,15 @@ changes.
      - 633,901 with 64 lane models (20,525 without)
      - +1,776.7 ps
      - the operand bus ``col_bus_q_r`` to ``i_b_q`` of a wide lane model
-     - present
-     - excluded
+     - be8c081
+     - timed
    * - ``correlator``
      - ``ozk_correlator``
      - 1,036,159 with the tile model (402,259 without)
      - +1,504.0 ps
      - ``power_s3_r`` to ``power_s4_r`` in the basis generator
-     - present
-     - excluded
+     - be8c081
+     - timed
    * - ``solver``
      - ``ozk_solver``
      - 61,424
@@ -792,8 +792,8 @@ latest changes and excludes the reset paths. The worst reset paths of the
 rows with the reset timed have +1,527.1 ps (``regs``, to ``o_pslverr``, which
 the reset gates), +1,987.1 ps (``seq``), +2,163.1 ps (``obs_slip``), +2,021.9 ps (``bin_fit``), +2,064.4 ps
 (``bank_mgr``), +2,074.2 ps (``lut_gen``), +2,094.6 ps (``ilc``), +2,216.8 ps
-(``capture_mem``), +1,993.4 ps (``solver``) and
-+2,261.9 ps (``corr_lane``). The Small-cell units are listed under
+(``capture_mem``), +1,993.4 ps (``solver``), +2,261.9 ps (``corr_lane``),
++2,252.8 ps (``corr_tile_shell``) and +2,086.5 ps (``correlator``). The Small-cell units are listed under
 Small-cell build. The paths marked as
 without a register run from an input port to an output port through logic
 only, so each is charged both port delays. The full build times them again
