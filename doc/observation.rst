@@ -652,7 +652,7 @@ because the search and the passes read the committed OBS bank on the
 conditioning slots, and the slip check of a capture would borrow the REF one.
 
 With N = 8,192 and a window of 256 lags the search, the refinement and the
-gain estimate take 17,345 clocks from the ``i_align_start`` clock to the
+gain estimate take 17,499 clocks from the ``i_align_start`` clock to the
 result, of which the search takes 8,780 (``make test-observation_budget``).
 The probe pass and the gain pass each take N/2 clocks plus their start
 latency. The time does not depend on the data, apart from a few clocks of
@@ -939,7 +939,7 @@ slip threshold      the stepped capture of slip, REF, with                     3
                     coherence of the largest lag of the stepped repetitions
                     (32,020 to 32,156), in the same power of two as the
                     power of that lag
-search budget       N = 8,192, L = 1, window 40 to 295, delay 217.3,           17,345 clocks (limit 15,000,
+search budget       N = 8,192, L = 1, window 40 to 295, delay 217.3,           17,499 clocks (limit 15,000,
                     timed from i_align_start to the result                     failing), estimate 217.2998
 half sample         N = 1,024, L = 8, delay 12.48 and 12.50, aligned on a      stored pattern, steady: all
                     first capture, then a second capture with that             kept, step: 4 slips,
