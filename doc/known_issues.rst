@@ -67,24 +67,6 @@ Checks that fail or do not run
      - Yosys ``read_slang`` drops the RTL's own concurrent assertions, with or
        without ``|->``, so the proofs check only the properties in the formal
        wrappers.
-   * - ``small_diverge_slow``
-     - The RTL applies no step bound and resets rho to 3.0. At 2.2/Jmax
-       (Jmax 1.0393 read in ``CH_LOOP_GAIN``) the error of the played u(k)
-       at the PA output is -37.0, -36.8, -36.1, -35.3, -34.4 and -33.3 dB
-       in iterations 1 to 6, no update pass is rerun and the job ends with
-       ERR_NOT_BETTER. The error has doubled over its smallest value since
-       iteration 2 by iteration 6, where the requirement calls for a
-       detection at the latest.
-   * - ``identify_diverge_slow``
-     - The same on the Macro build at 2.5/Jmax (Jmax 1.1597): -29.6,
-       -28.9, -28.1, -27.2, -26.1 and -25.0 dB, no rerun, ERR_NOT_BETTER.
-   * - ``ILC_RHO`` reset value
-     - The RTL resets ``ILC_RHO`` to 0x3000, and the register description
-       gives 0x2000. ``top_reset``, ``top_regs``,
-       ``identify_diverge_floor``, ``identify_diverge_floor8192``,
-       ``small_diverge_floor`` and ``small_diverge_floor8192`` fail on that
-       read alone. The jobs of the floor tests at N = 1,024 and 8,192 end
-       without a divergence or a halving at the RTL's rho of 3.0.
    * - Size of the flip-flop LUTs and the correlator
      - In one actuator, LUT storage and its read multiplexers are 47 % of the
        cells and the complex multipliers 37 %. A correlator of 64 lanes is

@@ -1615,12 +1615,12 @@ Target                                Result
                                       equal to the model
 ``make test-small_phases``            IDENTIFY showed PHASE_BASELINE only, because the fit ended before
                                       the baseline, and TRACK PHASE_FIT only
-``make test-small_diverge_slow``      fails on the RTL without the step bound: -37.0, -36.8, -36.1,
-                                      -35.3, -34.4 and -33.3 dB at 2.2/Jmax (Jmax 1.0393), no rerun,
-                                      ERR_NOT_BETTER
-``make test-identify_diverge_slow``   fails on the RTL without the step bound: -29.6, -28.9, -28.1,
-                                      -27.2, -26.1 and -25.0 dB at 2.5/Jmax (Jmax 1.1597), no rerun,
-                                      ERR_NOT_BETTER
+``make test-small_diverge_slow``      2.2/Jmax (Jmax 1.0393) halved by the bound in iteration 1 (one
+                                      update rerun), then -37.0, -50.3, -50.7, -50.4, -50.2 and
+                                      -50.4 dB at the PA output, code 0
+``make test-identify_diverge_slow``   2.5/Jmax (Jmax 1.1597) halved by the bound in iteration 1 (one
+                                      update rerun), then -29.6, -51.7, -65.2, -66.6, -66.3 and
+                                      -66.8 dB at the PA output, code 0
 ====================================  ===================================================================
 
 Design-review tests
