@@ -1353,7 +1353,7 @@ slip before verification and between        capture         both ERR_CAP_REJECTS
 iterations (``identify_slip``)              rejects in      logged in PHASE_VERIFY and
                                             its phase       PHASE_CAPTURE
 slip at loop fraction 0.48 and 0.50         exact           repetition 1 rejected and no other,
-(``identify_slip_half48``, ``_half50``)                     estimated delays 94.468 and 94.479
+(``identify_slip_half48``, ``_half50``)                     estimated delays 94.4798 and 94.4993
 one-sample slip of a whole live shot near   rejected,       late and early slip each counted once
 one half, and of a baseline repetition      retaken         and retaken at 72.4994 and 72.5254,
 (``identify_slip_tone``)                                    clean shots kept, repetition 1 left out
