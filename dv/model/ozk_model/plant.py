@@ -35,7 +35,12 @@ def gaussian(seed, index):
 
 
 class PowerAmplifier:
-    """Wiener-Hammerstein PA with Rapp AM/AM, Saleh AM/PM and thermal drift."""
+    """Wiener-Hammerstein PA with Rapp AM/AM, Saleh AM/PM and thermal drift.
+
+    With polynomial set to (a1, a2, b0, b1) the PA is the memory polynomial
+    x(n) (1 + a1 |x(n)|^2 + a2 |x(n)|^4) + x(n-1) (b0 + b1 |x(n-1)|^2) instead,
+    followed by the same drift.
+    """
 
     def __init__(self):
         self.gain = 1.0
@@ -50,6 +55,7 @@ class PowerAmplifier:
         self.drift_gain_target = 0.0
         self.drift_phase_target = 0.0
         self.drift_rate = 0.0
+        self.polynomial = None
         self.clear()
 
     def clear(self):
@@ -83,13 +89,18 @@ class PowerAmplifier:
         count = x.size
         taps = len(self.in_taps)
         extended = np.concatenate([self.x_history, x])
-        v = sum(self.in_taps[k] * extended[taps - 1 - k:taps - 1 - k + count] for k in range(taps))
         self.x_history = extended[-(taps - 1):]
-
-        w = self.static(v)
-        extended = np.concatenate([self.w_history, w])
-        z = sum(self.out_taps[k] * extended[taps - 1 - k:taps - 1 - k + count] for k in range(taps))
-        self.w_history = extended[-(taps - 1):]
+        if self.polynomial is not None:
+            a1, a2, b0, b1 = self.polynomial
+            previous = extended[taps - 2:taps - 2 + count]
+            p0 = np.abs(x) ** 2
+            z = x * (1 + a1 * p0 + a2 * p0 * p0) + previous * (b0 + b1 * np.abs(previous) ** 2)
+        else:
+            v = sum(self.in_taps[k] * extended[taps - 1 - k:taps - 1 - k + count] for k in range(taps))
+            w = self.static(v)
+            extended = np.concatenate([self.w_history, w])
+            z = sum(self.out_taps[k] * extended[taps - 1 - k:taps - 1 - k + count] for k in range(taps))
+            self.w_history = extended[-(taps - 1):]
 
         gain_db = np.empty(count)
         phase_deg = np.empty(count)
@@ -198,6 +209,9 @@ def configure(params):
         pa.pm_beta = params["pa_pm_beta"][0]
         pa.in_taps = np.array([complex(*params[f"pa_in_{k}"]) for k in range(4)])
         pa.out_taps = np.array([complex(*params[f"pa_out_{k}"]) for k in range(4)])
+        if params.get("pa_polynomial", [0])[0]:
+            values = params["pa_polynomial"][1:]
+            pa.polynomial = [complex(values[2 * k], values[2 * k + 1]) for k in range(4)]
         pa.clear()
         pas.append(pa)
     orx = ObservationReceiver(int(params["orx_width"][0]))

@@ -63,7 +63,8 @@ package ozk_plant_pkg;
   endclass
 
   // Wiener-Hammerstein PA: input filter, Rapp AM/AM with Saleh AM/PM, output
-  // filter, then a slow thermal gain and phase
+  // filter, then a slow thermal gain and phase. With polynomial set, a memory
+  // polynomial of two taps replaces the first three stages.
   class ozk_pa;
     real gain;
     real saturation;
@@ -79,6 +80,9 @@ package ozk_plant_pkg;
     real drift_gain_target;
     real drift_phase_target;
     real drift_rate;
+    bit polynomial;
+    real poly_re[4];
+    real poly_im[4];
 
     real x_re[PA_TAPS];
     real x_im[PA_TAPS];
@@ -110,7 +114,37 @@ package ozk_plant_pkg;
       drift_gain_target = 0.0;
       drift_phase_target = 0.0;
       drift_rate = 0.0;
+      polynomial = 1'b0;
+      foreach (poly_re[k]) begin
+        poly_re[k] = 0.0;
+        poly_im[k] = 0.0;
+      end
       clear();
+    endfunction
+
+    // y(n) = x(n) (1 + a1 |x(n)|^2 + a2 |x(n)|^4) + x(n-1) (b0 + b1 |x(n-1)|^2),
+    // coefficients in the order a1, a2, b0, b1
+    function void set_polynomial(real re[4], real im[4]);
+      polynomial = 1'b1;
+      poly_re = re;
+      poly_im = im;
+    endfunction
+
+    function void memory_polynomial(output real z_re, output real z_im);
+      real p0;
+      real p1;
+      real f_re;
+      real f_im;
+      p0 = x_re[0] * x_re[0] + x_im[0] * x_im[0];
+      p1 = x_re[1] * x_re[1] + x_im[1] * x_im[1];
+      f_re = 1.0 + poly_re[0] * p0 + poly_re[1] * p0 * p0;
+      f_im = poly_im[0] * p0 + poly_im[1] * p0 * p0;
+      z_re = x_re[0] * f_re - x_im[0] * f_im;
+      z_im = x_re[0] * f_im + x_im[0] * f_re;
+      f_re = poly_re[2] + poly_re[3] * p1;
+      f_im = poly_im[2] + poly_im[3] * p1;
+      z_re += x_re[1] * f_re - x_im[1] * f_im;
+      z_im += x_re[1] * f_im + x_im[1] * f_re;
     endfunction
 
     function void clear();
@@ -136,7 +170,7 @@ package ozk_plant_pkg;
       drift_phase_target = phase_deg;
     endfunction
 
-    function void process(input real re, input real im, output real y_re, output real y_im);
+    function void wiener_hammerstein(output real z_re, output real z_im);
       real v_re;
       real v_im;
       real r;
@@ -144,19 +178,6 @@ package ozk_plant_pkg;
       real phi;
       real c;
       real s;
-      real z_re;
-      real z_im;
-      real g;
-      real p;
-
-      for (int k = PA_TAPS - 1; k > 0; k--) begin
-        x_re[k] = x_re[k-1];
-        x_im[k] = x_im[k-1];
-        w_re[k] = w_re[k-1];
-        w_im[k] = w_im[k-1];
-      end
-      x_re[0] = re;
-      x_im[0] = im;
 
       // input filter
       v_re = 0.0;
@@ -188,6 +209,24 @@ package ozk_plant_pkg;
         z_re += out_re[k] * w_re[k] - out_im[k] * w_im[k];
         z_im += out_re[k] * w_im[k] + out_im[k] * w_re[k];
       end
+    endfunction
+
+    function void process(input real re, input real im, output real y_re, output real y_im);
+      real z_re;
+      real z_im;
+      real g;
+      real p;
+
+      for (int k = PA_TAPS - 1; k > 0; k--) begin
+        x_re[k] = x_re[k-1];
+        x_im[k] = x_im[k-1];
+        w_re[k] = w_re[k-1];
+        w_im[k] = w_im[k-1];
+      end
+      x_re[0] = re;
+      x_im[0] = im;
+      if (polynomial) memory_polynomial(z_re, z_im);
+      else wiener_hammerstein(z_re, z_im);
 
       // thermal drift
       drift_gain_db = (1.0 - drift_rate) * drift_gain_db + drift_rate * drift_gain_target;

@@ -66,6 +66,9 @@ module ozk_tb_plant
       $fwrite(log_fd, "param pa_in_%0d %.17g %.17g\nparam pa_out_%0d %.17g %.17g\n", k,
               pa[0].in_re[k], pa[0].in_im[k], k, pa[0].out_re[k], pa[0].out_im[k]);
     end
+    $fwrite(log_fd, "param pa_polynomial %0d", pa[0].polynomial);
+    for (int k = 0; k < 4; k++) $fwrite(log_fd, " %.17g %.17g", pa[0].poly_re[k], pa[0].poly_im[k]);
+    $fwrite(log_fd, "\n");
     $fwrite(log_fd, "param orx_delay %0d\nparam orx_frac %.17g\nparam orx_gain %.17g\n", orx.delay,
             orx.frac, orx.gain);
     $fwrite(log_fd, "param orx_phase_deg %.17g\nparam orx_snr_db %.17g\n", orx.phase_deg,
