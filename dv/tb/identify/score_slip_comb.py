@@ -30,17 +30,17 @@ def coherence(obs, ref, delay):
     return np.abs(np.sum(obs * np.conj(shifted))) ** 2 / (np.sum(np.abs(obs) ** 2) * np.sum(np.abs(shifted) ** 2))
 
 
-def word_rule_ratios(obs, ref, delay):
+def word_rule_ratios(obs, ref, delay, positions=RULE_POSITIONS):
     """max(Q(-1), Q(1)) / Q(0) of the slip rule with the flat pattern, for a
-    repetition starting at each word, over positions 1 to 6 of its words 1 to
-    N/8 - 5. A start word whose largest lag stays below the coherence
-    threshold is not decided and counts as 0."""
+    repetition starting at each word, over the given positions (1 to 6) of its
+    words 1 to N/8 - 5. A start word whose largest lag stays below the
+    coherence threshold is not decided and counts as 0."""
     samples = obs.size
     words = samples // WORD
     ratios = np.zeros(words)
     for start in range(words):
         index = np.array([(WORD * (start + k) + j) % samples for k in range(1, words - RULE_TAIL_WORDS)
-                          for j in RULE_POSITIONS])
+                          for j in positions])
         y = obs[index]
         q = np.array([np.abs(np.sum(y * np.conj(ref[(index - delay - lag) % samples]))) ** 2
                       for lag in (-1, 0, 1)])
