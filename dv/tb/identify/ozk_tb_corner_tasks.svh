@@ -60,20 +60,6 @@
     end
   endtask
 
-  // one error interrupt, no done, one log entry with the code and phase
-  task automatic expect_job_error(input err_e result, input err_e code, input phase_e phase,
-                                  input string where);
-    int count;
-    if (result != code) fail($sformatf("%s: job ended with code %0d, expected %0d", where, result, code));
-    if (!last_irq_status[IRQ_JOB_ERROR]) fail($sformatf("%s: no JOB_ERROR interrupt", where));
-    if (last_irq_status[IRQ_JOB_DONE]) fail($sformatf("%s: JOB_DONE raised as well", where));
-    read_log();
-    count = 0;
-    foreach (log_entries[n]) if (log_entries[n].code == code) count++;
-    if (count != 1) fail($sformatf("%s: %0d log entries with code %0d, expected one", where, count, code));
-    if (!log_has(code, phase)) fail($sformatf("%s: no log entry with code %0d in phase %0d", where, code, phase));
-  endtask
-
   // rejection counts of the last capture, one byte per reason
   task automatic expect_rejects(input int overrange, input int gap, input int blanking, input int slip,
                                 input string where);

@@ -236,6 +236,7 @@
   pair_t ref0_pair;
   bit ref0_valid;
   bit rejects_watch;
+  int rejects_phase;
   logic [31:0] rejects_seen;
 
   task automatic clear_hooks();
@@ -249,6 +250,7 @@
     ref0_pending = 0;
     ref0_valid = 1'b0;
     rejects_watch = 1'b0;
+    rejects_phase = -1;
     rejects_seen = '0;
     foreach (phase_seen[p]) phase_seen[p] = 1'b0;
 `ifdef OZK_TB_SMALL
@@ -340,8 +342,9 @@
     // A count stays readable until the next capture starts, which is always
     // more than one poll later, so the largest count of every reason is seen.
     // Reads wait 16 clocks into the job so that the counts of the previous
-    // job are cleared by its first capture start.
-    if (rejects_watch && cycle >= job_start_cycle + 16) begin
+    // job are cleared by its first capture start. A job whose first capture
+    // starts later (IDENTIFY with USE_REF) waits for rejects_phase instead.
+    if (rejects_watch && cycle >= job_start_cycle + 16 && (rejects_phase < 0 || phase_seen[rejects_phase])) begin
       reg_read(REG_CAP_REJECTS, rejects);
       for (int reason = 0; reason < 4; reason++) begin
         if (rejects[8*reason+:8] > rejects_seen[8*reason+:8]) rejects_seen[8*reason+:8] = rejects[8*reason+:8];
@@ -479,6 +482,20 @@
     return 1'b0;
   endfunction
 
+  // one error interrupt, no done, one log entry with the code and phase
+  task automatic expect_job_error(input err_e result, input err_e code, input phase_e phase,
+                                  input string where);
+    int count;
+    if (result != code) fail($sformatf("%s: job ended with code %0d, expected %0d", where, result, code));
+    if (!last_irq_status[IRQ_JOB_ERROR]) fail($sformatf("%s: no JOB_ERROR interrupt", where));
+    if (last_irq_status[IRQ_JOB_DONE]) fail($sformatf("%s: JOB_DONE raised as well", where));
+    read_log();
+    count = 0;
+    foreach (log_entries[n]) if (log_entries[n].code == code) count++;
+    if (count != 1) fail($sformatf("%s: %0d log entries with code %0d, expected one", where, count, code));
+    if (!log_has(code, phase)) fail($sformatf("%s: no log entry with code %0d in phase %0d", where, code, phase));
+  endtask
+
   // memory windows
 
   task automatic dump_capture(input cap_mem_e mem, input int count, input string path);
@@ -492,6 +509,21 @@
       $fwrite(fd, "%0d %0d %0d\n", n, value_i, value_q);
     end
     $fclose(fd);
+  endtask
+
+  // whole memory with the page set once, for runs that read it often
+  task automatic read_memory(input cap_mem_e mem, input int count, output int value_i[],
+                             output int value_q[]);
+    logic [31:0] word;
+    value_i = new[count];
+    value_q = new[count];
+    reg_write(REG_CAP_WINDOW_PAGE, 32'(mem));
+    for (int n = 0; n < count; n++) begin
+      reg_read(WIN_CAP_BASE + 16'(n * 8), word);
+      value_i[n] = int'($signed(word));
+      reg_read(WIN_CAP_BASE + 16'(n * 8 + 4), word);
+      value_q[n] = int'($signed(word));
+    end
   endtask
 
   task automatic dump_lut(input int c, input string path);
