@@ -113,6 +113,30 @@ Checks that fail or do not run
        guard lag (``ERR_OUT_OF_WINDOW``), or drops ORx valid during a capture.
        These Small-cell cases exist as Macro tests and need Small-cell
        variants.
+   * - ``identify_slip_comb``, ``small_slip_comb``
+     - Every repetition of a clean capture of the six-tone comb at loop delay
+       73 with the alignment known is rejected as a slip, so the capture
+       ends with ``ERR_CAP_REJECTS`` in PHASE_CAPTURE (``CAP_REJECTS``
+       0x11000000). This holds for all three phase sets in both builds,
+       while over the whole repetition lag 0 leads its neighbours by 4.7 to
+       6.5 %. The slip rule of the observation description rejects the same
+       captures, because its sums over positions 1 to 6 of each word put a
+       neighbour 0.4 to 2.3 % above lag 0 at every start word in the model of
+       these captures. Over all eight positions of each word the largest
+       neighbour of the model stays at or below 0.958 of lag 0
+       (``make slip-comb-cases`` prints both). The rule itself therefore has
+       to change.
+   * - ``identify_slip_fail``, ``small_slip_fail``
+     - A MONITOR that is the first after a reset and is stopped by
+       ``CAP_WATCHDOG`` at 291 during its live shot ends as specified, but
+       the next MONITOR stops the simulation at its first conditioning start
+       on the assertion ``a_start_when_idle`` of the REF word reader of the
+       conditioned read stream, as if that reader had taken read data it did
+       not request. Run past that stop (``+verilator+error+limit``), the
+       assertion fires after the watchdog at 291, 292 and 293 only, and no
+       watchdog or ABORT of the sweeps without a reset before the job sets it
+       off. Apart from these three firings every job of the test ends as
+       specified in both builds.
    * - Sequencer testbench cycle limit
      - The watchdog of ``test-seq_unit`` was raised from 400,000 to 2,000,000
        clocks when the ABORT sweep over every phase of IDENTIFY and TRACK was

@@ -554,12 +554,14 @@ live set and traffic of the chain afterwards.
        pass, ``KNOWN`` cleared, bypass still live.
    * - Rejections over the limit, capture watchdog
      - ``identify_blanking``, ``identify_slip``, ``identify_job_errors``,
-       ``live_slip``, ``top_errors``
+       ``live_slip``, ``top_errors``, ``identify_slip_fail``
      - ``ERR_CAP_REJECTS`` in PHASE_CAPTURE, PHASE_BASELINE or PHASE_VERIFY
        with the live selection, banks, owners, theta and one period of
        traffic kept. ``ERR_CAP_WATCHDOG`` in PHASE_REF of REF_CAPTURE and
        VERIFY, ``JOB_CLOCKS`` at least ``CAP_WATCHDOG`` and at most 65,536
-       clocks more, traffic exact through the live set.
+       clocks more, traffic exact through the live set. ``ERR_CAP_WATCHDOG``
+       in PHASE_CAPTURE of MONITOR during a live shot, no NMSE written, and
+       the next MONITOR normal.
    * - Divergence
      - ``identify_diverge``
      - One rerun of the update pass at 3/Jmax, ``ERR_DIVERGED`` at 5/Jmax with
@@ -754,6 +756,10 @@ Parameter                  Default
 ``b_0`` to ``b_3``         1, -0.06 + 0.04j, 0, 0
 ``g``, ``theta``           0 dB, 0 degrees
 =========================  ===================================
+
+A test can replace the first three steps by the memory polynomial
+``z(n) = x(n) (1 + a_1 |x(n)|^2 + a_2 |x(n)|^4) + x(n - 1) (b_0 + b_1 |x(n - 1)|^2)``
+(``set_polynomial``), which the Python mirror follows as well.
 
 ``step`` sets ``g`` and ``theta`` at once, and ``drift`` sets new targets
 with a time constant ``tau`` in samples. The PA output of every chain is
@@ -1095,6 +1101,46 @@ small_ref_chain         2, 3, 1, 0, 2 and 0 in turn (1, 0, 1, 0 and 1 on the Sma
                         REF must equal N/2 consecutive pairs of the named chain as driven, an
                         invalid pair as zero, from a valid pair after the command (with its
                         strobe under SLOT_START).
+identify_slip_comb,     Six tones of 0.072, 0.045, 0.075, 0.072, 0.123 and 0.113 of full scale
+small_slip_comb         spread over 0.125 of the sample rate (``slip_comb_cases.py``) on chain 1,
+                        the memory polynomial PA with a_1 = -0.10 + 0.04j, a_2 = 0.015 - 0.008j,
+                        b_0 = 0.06 - 0.02j and b_1 = -0.015 + 0.006j, ORx gain 0.9 at 30 degrees
+                        without noise, loop delay 73 programmed as known with the exact gain,
+                        N = 1,024, K = 1, L = 1, ALIGN_FIXED, every CAP_* register at reset. For
+                        three phase sets of the tones (a, b and c), REF is written through the
+                        capture window and an IDENTIFY with USE_REF is aborted in its update
+                        pass. Its capture must reject nothing. ``score_slip_comb.py`` then
+                        checks that REF reads back as written and that the OBS bank that
+                        correlates with REF at lag 73 (coherence of at least 0.9) has its
+                        largest lag power at lag 0 over the whole repetition. A whole IDENTIFY
+                        on set a must then reject nothing in any capture, pass PHASE_UPDATE,
+                        PHASE_BASELINE and PHASE_VERIFY, and either commit or end with
+                        ERR_NOT_BETTER logged in PHASE_DECIDE. The Macro build sets the
+                        condition and norm limits out of reach, as in identify_slip_tone. In
+                        the model of these captures lag 0 leads by 4.7 to 6.5 % over the whole
+                        repetition, while the slip sums over positions 1 to 6 of each word put a
+                        neighbour above it by 0.4 to 2.3 % at every start word
+                        (``make slip-comb-cases``).
+identify_slip_fail,     Random traffic of amplitude 12,000 on every chain, chain 0 at loop delay
+small_slip_fail         70 with the alignment programmed, ORx at 40 dB SNR, N = 1,024. MONITOR
+                        jobs on chain 0 end on the watchdog or are aborted during their live
+                        shot, each followed by a MONITOR with CAP_WATCHDOG at reset, so that a
+                        failure or ABORT meets a REF read of the slip check between grant and
+                        data. The first MONITOR after each of 24 resets runs with CAP_WATCHDOG
+                        from 280 to 303. With the ORx left on chain 0, CAP_WATCHDOG is then set
+                        32 to 43, 64 to 75 and 280 to 291 clocks above the distance from the
+                        command to the first tap pair of the shot, and an ABORT is written 48
+                        to 59 and 360 to 371 clocks after that pair. With ``CAP_CTRL.ORX_SELECT`` on chain 1, so that
+                        every MONITOR settles the receiver first, CAP_WATCHDOG steps by one
+                        clock over the 544 clocks from the first tap pair of the shot, and the
+                        ABORT sweep is repeated. A stopped job must end with ERR_CAP_WATCHDOG
+                        (or ERR_ABORTED), JOB_ERROR and one log entry in PHASE_CAPTURE, with no
+                        rejection, no NMSE written and no alarm, JOB_CLOCKS from
+                        CAP_WATCHDOG to CAP_WATCHDOG + 258 plus the distance of the shot from
+                        the command, and the interrupt within 256 clocks of an ABORT. Each
+                        following MONITOR must end with JOB_DONE, no log entry, no rejection and
+                        an NMSE within 1 dB of the first normal one, which must agree within
+                        0.2 dB with the NMSE of REF and OBS read through the capture window.
 identify_verify_limits  After a reference commit and with MARGIN = 0xFFFF, a unity set is loaded
                         through the LUT window and VERIFY must end with ERR_NOT_BETTER logged in
                         PHASE_DECIDE. A second load is verified and aborted in PHASE_BASELINE,
@@ -1316,6 +1362,13 @@ IDENTIFY twice at loop delay 80 + f,        no rejection,   8 of 8 without a rej
 f = 0.5 to 0.9 (``identify_realign``)       0.005 samples   +0.0023 (Small-cell -0.0016)
 REF after a capture of another chain        exact           8 of 8 captures of 512 pairs (Small-cell
 (``identify_ref_chain``)                                    7 of 7)
+clean six-tone comb at loop delay 73, the   no rejection    failing: all 17 repetitions of each of
+alignment known                                             the three sets rejected as slips
+(``identify_slip_comb``)                                    (ERR_CAP_REJECTS), in both builds
+watchdog or ABORT during a live shot, then  next MONITOR    failing: a_start_when_idle fires in the
+a normal MONITOR (``identify_slip_fail``)   normal          MONITOR after the watchdog at 291, 292
+                                                            and 293 clocks right after a reset, in
+                                                            both builds
 slip in the live captures of MONITOR,       capture         ERR_CAP_REJECTS in PHASE_CAPTURE,
 the first TRACK capture and a TRACK         rejects         PHASE_CAPTURE and PHASE_VERIFY, 4 slips
 segment (``live_slip``)                                     each, live set kept

@@ -36,3 +36,25 @@ $(eval $(call corner_rule,slip_tone,400000))
 .PHONY: corner-cases
 corner-cases:
 	$(PYTHON) $(IDENTIFY_CASES)/corner_cases.py --out $(IDENTIFY_CASES)
+
+SLIP_COMB_INPUTS := $(IDENTIFY_CASES)/slip_comb_a_1024.hex $(IDENTIFY_CASES)/slip_comb_b_1024.hex \
+  $(IDENTIFY_CASES)/slip_comb_c_1024.hex
+
+# scored by score_slip_comb.py
+TESTS += identify_slip_comb
+
+.PHONY: test-identify_slip_comb
+test-identify_slip_comb: $(TOP_TB_MACRO) $(SLIP_COMB_INPUTS)
+	@rm -rf $(IDENTIFY_DIR)/slip_comb && mkdir -p $(IDENTIFY_DIR)/slip_comb
+	@$(call coverage_clear,macro,identify_slip_comb)
+	cd $(IDENTIFY_DIR)/slip_comb && set -o pipefail && $(abspath $(TOP_TB_MACRO)) +TEST=slip_comb \
+	  +NAME=identify_slip_comb +CASES=$(abspath $(IDENTIFY_CASES)) +MAX_CYCLES=600000 $(IDENTIFY_RUN_FLAGS) \
+	  $(call coverage_file,macro,identify_slip_comb,run) 2>&1 | tee sim.log
+	$(PYTHON) dv/tb/identify/score_slip_comb.py identify_slip_comb $(IDENTIFY_DIR)/slip_comb
+
+$(eval $(call identify_rule,slip_fail,4000000))
+
+# regenerates the committed comb signals; the tests use the committed files
+.PHONY: slip-comb-cases
+slip-comb-cases:
+	$(PYTHON) $(IDENTIFY_CASES)/slip_comb_cases.py --out $(IDENTIFY_CASES)

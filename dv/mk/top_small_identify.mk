@@ -47,3 +47,15 @@ $(eval $(call small_plain_rule,small_ref_chain,400000))
 $(eval $(call small_plain_rule,small_slip_tone,300000))
 test-small_slip_tone: $(IDENTIFY_CASES)/corner_tones_4096.hex $(IDENTIFY_CASES)/corner_tones.txt
 $(eval $(call small_plain_rule,small_diverge_floor,1200000,diverge_floor))
+$(eval $(call small_plain_rule,small_slip_fail,4000000))
+
+TESTS += small_slip_comb
+
+.PHONY: test-small_slip_comb
+test-small_slip_comb: $(TOP_TB_SMALL) $(SLIP_COMB_INPUTS)
+	@rm -rf $(SMALL_IDENTIFY_DIR)/small_slip_comb && mkdir -p $(SMALL_IDENTIFY_DIR)/small_slip_comb
+	@$(call coverage_clear,small,small_slip_comb)
+	cd $(SMALL_IDENTIFY_DIR)/small_slip_comb && set -o pipefail && $(abspath $(TOP_TB_SMALL)) +TEST=small_slip_comb \
+	  +NAME=small_slip_comb +CASES=$(abspath $(IDENTIFY_CASES)) +MAX_CYCLES=600000 $(IDENTIFY_RUN_FLAGS) \
+	  $(call coverage_file,small,small_slip_comb,run) 2>&1 | tee sim.log
+	$(PYTHON) dv/tb/identify/score_slip_comb.py small_slip_comb $(SMALL_IDENTIFY_DIR)/small_slip_comb

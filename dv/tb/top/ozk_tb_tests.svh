@@ -34,6 +34,10 @@
 `include "ozk_tb_test_reset.svh"
 `OZK_TB_TEST("reset", test_reset())
 
+`include "ozk_tb_test_slip_comb.svh"
+
+`include "ozk_tb_test_slip_fail.svh"
+
 // Small-cell only
 `ifdef OZK_TB_SMALL
 
@@ -58,6 +62,9 @@
 
 `include "ozk_tb_test_small_rollback.svh"
 `OZK_TB_TEST("small_rollback", test_small_rollback())
+
+`OZK_TB_TEST("small_slip_comb", test_slip_comb())
+`OZK_TB_TEST("small_slip_fail", test_slip_fail())
 
 `include "ozk_tb_test_slip_tone.svh"
 `OZK_TB_TEST("small_slip_tone", test_slip_tone())
@@ -172,6 +179,9 @@
 
 `include "ozk_tb_test_slip.svh"
 `OZK_TB_TEST("slip", test_slip())
+
+`OZK_TB_TEST("slip_comb", test_slip_comb())
+`OZK_TB_TEST("slip_fail", test_slip_fail())
 
 `include "ozk_tb_test_slip_half.svh"
 `OZK_TB_TEST("slip_half48", test_slip_half(0.48))
