@@ -8,6 +8,7 @@
   localparam real COMB_POLY_IM[4] = '{0.04, -0.008, -0.02, 0.006};
 
   task automatic comb_bring_up();
+    logic [31:0] coherence;
     chain = COMB_CHAIN;
     open_files();
     samples = 1024;
@@ -33,6 +34,9 @@
 
     // K = 1, L = 1, N = 1,024, alignment fixed
     reg_write(REG_ILC_CTRL, 32'd1 | (32'd1 << 6) | (32'd0 << 8) | (32'd10 << 12));
+
+    // diagnosis only: a coherence above 1.0 keeps the slip check from deciding
+    if ($value$plusargs("CAP_SLIP_COHERENCE=%h", coherence)) reg_write(REG_CAP_SLIP_COHERENCE, coherence);
   endtask
 
   // REF written over APB, the chain carrying the same signal
