@@ -125,7 +125,9 @@ Checks that fail or do not run
        these captures. Over all eight positions of each word the largest
        neighbour of the model stays at or below 0.958 of lag 0
        (``make slip-comb-cases`` prints both). The rule itself therefore has
-       to change.
+       to change. With the slip check kept from deciding
+       (``+CAP_SLIP_COHERENCE=ffff``) both builds keep the three captures,
+       the IDENTIFY of set a commits, and the scoring passes.
    * - ``identify_slip_fail``, ``small_slip_fail``
      - A MONITOR that is the first after a reset and is stopped by
        ``CAP_WATCHDOG`` at 291 during its live shot ends as specified, but
