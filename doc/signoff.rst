@@ -687,11 +687,11 @@ changes.
      - Reset paths
    * - ``observation``
      - ``ozk_observation``
-     - 734,019
-     - +1,009.7 ps
+     - 750,532
+     - +1,069.6 ps
      - the reject count of ``u_capture`` to ``o_cap_reason`` through a compare
-     - before the latest changes
-     - excluded
+     - 4d2de4c
+     - timed
    * - ``obs_slip``
      - ``ozk_obs_slip``
      - 107,100
@@ -747,7 +747,7 @@ changes.
      - 61,424
      - +1,659.4 ps
      - ``u_rsqrt.op_r`` to ``u_rsqrt.u_mul.s1_low`` in the reciprocal square root
-     - 4063f4d
+     - b61aa18
      - timed
    * - ``lut_gen``
      - ``ozk_lut_gen``
@@ -765,10 +765,10 @@ changes.
      - timed
    * - ``seq``
      - ``ozk_seq``
-     - 34,560
-     - +1,161.4 ps
+     - 34,809
+     - +1,173.9 ps
      - ``i_bank_status`` to ``u_trial.floor_high_r``, through the select of the live bank's peak and a 16 x 16 product
-     - 4063f4d
+     - b61aa18
      - timed
    * - ``regs``
      - ``ozk_regs``
@@ -779,10 +779,10 @@ changes.
      - timed
    * - ``bin_fit``
      - ``ozk_bin_fit``
-     - 77,221
-     - +1,453.9 ps
-     - ``u_acc.ref_r`` to the product register ``u_acc.ii_r``
-     - 4063f4d
+     - 77,376
+     - +1,495.2 ps
+     - ``stage_r[0]`` to ``stage_r[1]`` in the CORDIC of ``u_acc``
+     - b61aa18
      - timed
 
 Every unit timed here meets 307.2 MHz at the slow corner after synthesis. The

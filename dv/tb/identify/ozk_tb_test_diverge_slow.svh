@@ -7,6 +7,10 @@
   localparam real SLOW_SNR_DB = 60.0;
   localparam real SLOW_ORX_GAIN = 0.9;
 
+  // memoryless PA of the Small-cell case, a1 and a2 of the memory polynomial
+  localparam real SLOW_POLY_RE[4] = '{-0.18, 0.04, 0.0, 0.0};
+  localparam real SLOW_POLY_IM[4] = '{0.07, -0.02, 0.0, 0.0};
+
   task automatic load_slow_signal(input string signal, output real rms);
     string path;
     string name;
@@ -50,7 +54,7 @@
     open_files();
 `ifdef OZK_TB_SMALL
     configure_plant(1'b0, SLOW_SNR_DB, 83 - 2 * (ACT_LATENCY - 1), 0.11, SLOW_ORX_GAIN, 30.0);
-    u_plant.pa[chain].set_poly(-0.18, 0.07, 0.04, -0.02);
+    u_plant.pa[chain].set_polynomial(SLOW_POLY_RE, SLOW_POLY_IM);
     load_slow_signal("diverge_tones_1024", rms);
     u_plant.orx.signal_rms = rms * SLOW_ORX_GAIN;
 `else

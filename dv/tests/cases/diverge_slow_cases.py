@@ -8,7 +8,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 
-from ozk_model import adapt, waveform  # noqa: E402
+from ozk_model import adapt, plant, waveform  # noqa: E402
 
 SAMPLES = 1024
 TONES = 12
@@ -29,8 +29,9 @@ NAME = f"diverge_tones_{SAMPLES}"
 
 
 def pa(x):
-    power = np.abs(x) ** 2
-    return x * (1 + A1 * power + A2 * power ** 2)
+    amplifier = plant.PowerAmplifier()
+    amplifier.polynomial = (A1, A2, 0, 0)
+    return amplifier.process(x)
 
 
 def tones():
