@@ -12,8 +12,7 @@ from ozk_model import waveform  # noqa: E402
 from score_identify import read_samples, score_main  # noqa: E402
 
 WORD = 8
-RULE_POSITIONS = range(1, 7)
-RULE_TAIL_WORDS = 4
+RULE_TAIL_WORDS = 5
 COHERENCE = 0.5
 
 # the bank holding the capture correlates with REF at the loop delay
@@ -30,16 +29,17 @@ def coherence(obs, ref, delay):
     return np.abs(np.sum(obs * np.conj(shifted))) ** 2 / (np.sum(np.abs(obs) ** 2) * np.sum(np.abs(shifted) ** 2))
 
 
-def word_rule_ratios(obs, ref, delay, positions=RULE_POSITIONS):
-    """max(Q(-1), Q(1)) / Q(0) of the slip rule with the flat pattern, for a
-    repetition starting at each word, over the given positions (1 to 6) of its
-    words 1 to N/8 - 5. A start word whose largest lag stays below the
-    coherence threshold is not decided and counts as 0."""
+def word_rule_ratios(obs, ref, delay, positions=range(WORD), tail_words=RULE_TAIL_WORDS):
+    """max(Q(-1), Q(1)) / Q(0) with the flat pattern, for a repetition starting
+    at each word, over the given positions of its words 1 to N/8 - 1 -
+    tail_words. The defaults are those of the slip rule. A start word whose
+    largest lag stays below the coherence threshold is not decided and counts
+    as 0."""
     samples = obs.size
     words = samples // WORD
     ratios = np.zeros(words)
     for start in range(words):
-        index = np.array([(WORD * (start + k) + j) % samples for k in range(1, words - RULE_TAIL_WORDS)
+        index = np.array([(WORD * (start + k) + j) % samples for k in range(1, words - tail_words)
                           for j in positions])
         y = obs[index]
         q = np.array([np.abs(np.sum(y * np.conj(ref[(index - delay - lag) % samples]))) ** 2
@@ -69,9 +69,12 @@ def score_signal(run, prefix, path, delay):
               f"{where}: lag powers {powers[0] / powers[1]:.4f} : 1 : {powers[2] / powers[1]:.4f}, "
               f"the capture has slipped")
     ratios = word_rule_ratios(obs, ref, delay)
+    run.check(ratios.max() < 1, f"{where}: the slip rule puts a neighbour lag {ratios.max():.4f} times "
+              f"lag 0 at a start word, so it would reject this clean capture")
+    comb = word_rule_ratios(obs, ref, delay, range(1, WORD - 1), RULE_TAIL_WORDS - 1)
     return (f"{where}: lags {powers[0] / powers[1]:.3f} : 1 : {powers[2] / powers[1]:.3f} at D = {delay}, "
-            f"coherence {max(fits):.4f}, slip rule side/centre {ratios.min():.3f} to {ratios.max():.3f} "
-            f"over the {ratios.size} start words")
+            f"coherence {max(fits):.4f}, slip rule side/centre {ratios.max():.3f} at most over the "
+            f"{ratios.size} start words ({comb.min():.3f} to {comb.max():.3f} over positions 1 to 6)")
 
 
 def score_comb(run):

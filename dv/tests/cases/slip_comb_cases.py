@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Writes the six-tone REF signals of the slip comb tests, slip_comb_a_1024.hex,
 slip_comb_b_1024.hex and slip_comb_c_1024.hex, and prints their lag powers
-and slip rule ratios through the polynomial PA of the tests at loop delay 73,
-summed over positions 1 to 6 of each word as specified and over all eight."""
+and neighbour-to-centre lag ratios through the polynomial PA of the tests at
+loop delay 73, summed over positions 1 to 6 of each word and over all eight
+positions as the slip rule takes them."""
 import argparse
 import os
 import sys
@@ -22,9 +23,9 @@ SAMPLES = 1024
 TONES = ((-0.035417309, 0.071521069), (0.008751954, 0.045437105), (-0.081667563, 0.074568868),
          (-0.018951693, 0.072337241), (0.009041272, 0.122994885), (0.043631268, 0.113140833))
 
-# Phases in rad. The slip rule, summed over positions 1 to 6 of each word at
-# the loop delay of the tests, puts a neighbour above lag 0 in all three
-# sets, while the whole repetition keeps lag 0 highest.
+# Phases in rad. Sums over positions 1 to 6 of each word at the loop delay of
+# the tests put a neighbour above lag 0 in all three sets, while the whole
+# repetition and the whole-word sums of the slip rule keep lag 0 highest.
 PHASES = {
     "a": (6.245124691, 5.284177384, 1.594837567, 3.134234511, 2.282031722, 3.168300144),
     "b": (4.002148, 1.695120, 0.257444, 0.103846, 5.109928, 5.735012),
@@ -66,12 +67,12 @@ def main():
         ref = i + 1j * q
         obs = observation(ref)
         powers = lag_powers(obs, ref, LOOP_DELAY)
-        ratios = word_rule_ratios(obs, ref, LOOP_DELAY)
-        whole = word_rule_ratios(obs, ref, LOOP_DELAY, range(8))
+        ratios = word_rule_ratios(obs, ref, LOOP_DELAY, range(1, 7), 4)
+        whole = word_rule_ratios(obs, ref, LOOP_DELAY)
         print(f"slip_comb_{name}_{SAMPLES}: peak {np.abs(ref).max() / 32768:.4f}, lags "
-              f"{' : '.join(f'{p / powers[1]:.3f}' for p in powers)}, slip rule side/centre "
+              f"{' : '.join(f'{p / powers[1]:.3f}' for p in powers)}, side/centre over positions 1 to 6 "
               f"{ratios.min():.3f} to {ratios.max():.3f}, above 1 at {np.count_nonzero(ratios > 1)} of "
-              f"{ratios.size} start words, {whole.max():.3f} at most over all eight positions")
+              f"{ratios.size} start words, {whole.max():.3f} at most with the slip rule")
 
 
 if __name__ == "__main__":
