@@ -102,32 +102,6 @@ Checks that fail or do not run
        guard lag (``ERR_OUT_OF_WINDOW``), or drops ORx valid during a capture.
        These Small-cell cases exist as Macro tests and need Small-cell
        variants.
-   * - ``identify_slip_comb``, ``small_slip_comb``
-     - Every repetition of a clean capture of the six-tone comb at loop delay
-       73 with the alignment known is rejected as a slip, so the capture
-       ends with ``ERR_CAP_REJECTS`` in PHASE_CAPTURE (``CAP_REJECTS``
-       0x11000000). This holds for all three phase sets in both builds,
-       while over the whole repetition lag 0 leads its neighbours by 4.7 to
-       6.5 %. The slip rule of the observation description rejects the same
-       captures, because its sums over positions 1 to 6 of each word put a
-       neighbour 0.4 to 2.3 % above lag 0 at every start word in the model of
-       these captures. Over all eight positions of each word the largest
-       neighbour of the model stays at or below 0.958 of lag 0
-       (``make slip-comb-cases`` prints both). The rule itself therefore has
-       to change. With the slip check kept from deciding
-       (``+CAP_SLIP_COHERENCE=ffff``) both builds keep the three captures,
-       the IDENTIFY of set a commits, and the scoring passes.
-   * - ``identify_slip_fail``, ``small_slip_fail``
-     - A MONITOR that is the first after a reset and is stopped by
-       ``CAP_WATCHDOG`` at 291 during its live shot ends as specified, but
-       the next MONITOR stops the simulation at its first conditioning start
-       on the assertion ``a_start_when_idle`` of the REF word reader of the
-       conditioned read stream, as if that reader had taken read data it did
-       not request. Run past that stop (``+verilator+error+limit``), the
-       assertion fires after the watchdog at 291, 292 and 293 only, and no
-       watchdog or ABORT of the sweeps without a reset before the job sets it
-       off. Apart from these three firings every job of the test ends as
-       specified in both builds.
    * - Sequencer testbench cycle limit
      - The watchdog of ``test-seq_unit`` was raised from 400,000 to 2,000,000
        clocks when the ABORT sweep over every phase of IDENTIFY and TRACK was
@@ -406,6 +380,37 @@ Weaknesses
        the largest-lag coherence rule as well. ``identify_diverge_floor``
        fails under the earlier divergence rule only through its count of
        halvings, on one ORx seed.
+   * - Capture fail during a slip-check read
+     - ``identify_slip_fail`` and ``small_slip_fail`` place a fail between a
+       grant and the data of a slip-check REF read only in the first MONITOR
+       after a reset with ``CAP_WATCHDOG`` at 291 to 293, and they see the
+       misrouted read only through the RTL assertion ``a_start_when_idle``.
+       No effect at the ports was found, and the sweeps without a reset
+       before the job never placed the fail there. The observation unit case
+       ``slip_stop`` places it in 28 of 64 runs.
+   * - Waiting slip request at the next capture
+     - A capture that ends while a slip-check REF request still waits for
+       its slot keeps the port with that request until its grant, and the
+       read is dropped. An averaged capture started within about 2 clocks,
+       whose first word reaches the slip check before that grant, would have
+       the check overwrite the waiting request. The sequencer starts no
+       capture that soon after a failed or aborted one, because the job ends,
+       and no test covers the case.
+   * - Automatic step and the init gain
+     - The automatic step ``2/(Jmin + Jmax)`` leaves out the init gain, while
+       the step bound takes the loop gain as Jmax over the init gain (ILC
+       engine description, Divergence). With an init gain g below 1.0 the
+       automatic step is 1/g times the step that would centre the loop, and
+       below ``g = Jmax / (Jmin + Jmax)`` it exceeds the bound and is halved
+       in iteration 1. ``identify_auto_step`` runs at an init gain of 1.0 and
+       does not reach that case.
+   * - Stale reject counts in the harness
+     - The reject watch of the identification tasks reads ``CAP_REJECTS``
+       from PHASE_CAPTURE on when its phase gate is set, which only the slip
+       comb tests do. If ``JOB_STATUS`` showed PHASE_CAPTURE one clock before
+       the capture cleared its counts, a count of the previous job could be
+       read. Other tests that watch rejects in a job with ``USE_REF`` were
+       not checked for this.
    * - Divergence margins
      - The step bound flags a step above 2/Jmax in iteration 1 only when
        ``CH_LOOP_GAIN.JMAX`` holds a measurement of the loop in use. With no

@@ -1165,9 +1165,12 @@ small_slip_comb         spread over 0.125 of the sample rate (``slip_comb_cases.
                         ERR_NOT_BETTER logged in PHASE_DECIDE. The Macro build sets the
                         condition and norm limits out of reach, as in identify_slip_tone. In
                         the model of these captures lag 0 leads by 4.7 to 6.5 % over the whole
-                        repetition, while the slip sums over positions 1 to 6 of each word put a
-                        neighbour above it by 0.4 to 2.3 % at every start word
-                        (``make slip-comb-cases``).
+                        repetition, and the whole-word sums of the slip rule keep every neighbour
+                        at or below 0.957 of it at every start word, while sums over positions 1
+                        to 6 of each word would put a neighbour above it by 0.4 to 2.3 %
+                        (``make slip-comb-cases``). The scorer also requires the slip rule,
+                        applied to the captured observation, to keep lag 0 highest at every start
+                        word.
 identify_slip_fail,     Random traffic of amplitude 12,000 on every chain, chain 0 at loop delay
 small_slip_fail         70 with the alignment programmed, ORx at 40 dB SNR, N = 1,024. MONITOR
                         jobs on chain 0 end on the watchdog or are aborted during their live
@@ -1409,13 +1412,13 @@ IDENTIFY twice at loop delay 80 + f,        no rejection,   8 of 8 without a rej
 f = 0.5 to 0.9 (``identify_realign``)       0.005 samples   +0.0023 (Small-cell -0.0016)
 REF after a capture of another chain        exact           8 of 8 captures of 512 pairs (Small-cell
 (``identify_ref_chain``)                                    7 of 7)
-clean six-tone comb at loop delay 73, the   no rejection    failing: all 17 repetitions of each of
-alignment known                                             the three sets rejected as slips
-(``identify_slip_comb``)                                    (ERR_CAP_REJECTS), in both builds
-watchdog or ABORT during a live shot, then  next MONITOR    failing: a_start_when_idle fires in the
-a normal MONITOR (``identify_slip_fail``)   normal          MONITOR after the watchdog at 291, 292
-                                                            and 293 clocks right after a reset, in
-                                                            both builds
+clean six-tone comb at loop delay 73, the   no rejection    none in the three sets, lags 0.925 : 1 :
+alignment known                                             0.939 (set c 0.943 : 1 : 0.955), slip
+(``identify_slip_comb``)                                    rule 0.943 to 0.957 at most, in both
+                                                            builds
+watchdog or ABORT during a live shot, then  next MONITOR    1,307 MONITOR jobs as specified, NMSE
+a normal MONITOR (``identify_slip_fail``)   normal          -19.09 dB (Small-cell -19.08 dB) from
+                                                            REF and OBS, in both builds
 slip in the live captures of MONITOR,       capture         ERR_CAP_REJECTS in PHASE_CAPTURE,
 the first TRACK capture and a TRACK         rejects         PHASE_CAPTURE and PHASE_VERIFY, 4 slips
 segment (``live_slip``)                                     each, live set kept
