@@ -402,8 +402,8 @@ Weaknesses
        engine description, Divergence). With an init gain g below 1.0 the
        automatic step is 1/g times the step that would centre the loop, and
        below ``g = Jmax / (Jmin + Jmax)`` it exceeds the bound and is halved
-       in iteration 1. ``identify_auto_step`` runs at an init gain of 1.0 and
-       does not reach that case.
+       in iteration 1. ``identify_auto_step`` runs at an init gain of 0.93,
+       above that limit, and does not reach the case.
    * - Stale reject counts in the harness
      - The reject watch of the identification tasks reads ``CAP_REJECTS``
        from PHASE_CAPTURE on when its phase gate is set, which only the slip
