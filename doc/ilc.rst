@@ -177,8 +177,9 @@ stays below 4 E(1) for ``gamma * J`` up to 1.7.
 
 Both checks are decided at the end of a run, once it has streamed and written
 u(k+1). On the first detection in an identification, gamma and beta are both
-halved, R is set to the E(k) of the detecting pass, and the pass is run again
-from the intact u(k), so the halved step is the one that writes u(k+1). The
+halved (their words shifted right by one bit), R is set to the E(k) of the
+detecting pass (2 E(1) in iteration 1), and the pass is run again from the
+intact u(k), so the halved step is the one that writes u(k+1). The
 rerun meets the same E(k), which passes the error check for any rho of 1.0 or
 more, and it applies the step bound again to the halved step. The halved steps
 stay in force for the rest of the identification. A second detection ends the
