@@ -839,14 +839,11 @@ for the 626,680 cells of the tile netlist, so a flat timing of about 5.5
 million cells would need about 17 GB by the same ratio.
 
 The figures below come from the steps of ``make synth-macro`` run one at a
-time, with ``make synth-model`` for the units that were synthesized before
-the models existed. The whole target has not been run as one command. They
-were measured on the RTL before the latest changes to the observation unit
-(one-pass refinement, loop gain extremes, slip centre), the solver (norm in
-the balanced basis), the sequencer (verified peak, pooled live scoring) and
-the register block. Those units have been timed alone since, as the unit
-table shows, but the full build has not been timed again with their new
-models.
+time, with the reset paths timed. The actuator and the correlator units were
+synthesized on the RTL of commit be8c081, the observation unit on 4d2de4c,
+and the other units and the top level on b61aa18. None of these units has
+changed between its commit and b61aa18, so the figures hold for the RTL of
+b61aa18. The whole target has not been run as one command.
 
 .. list-table:: Cells of the full build (``make synth-macro``)
    :header-rows: 1
@@ -858,8 +855,8 @@ models.
      - RAM macros each
    * - ``ozk_actuator``
      - 4
-     - 892,630
-     - 66,561
+     - 892,819
+     - 66,562
      - none
    * - ``ozk_correlator`` with its tile
      - 1
@@ -868,23 +865,23 @@ models.
      - none
    * - ``ozk_observation``
      - 1
-     - 596,078
-     - 40,864
+     - 750,532
+     - 51,020
      - 20 ``fakeram7_256x256``, 24 ``fakeram7_256x32``
    * - ``ozk_ilc``
      - 1
-     - 144,163
-     - 13,667
+     - 144,562
+     - 13,722
      - none
    * - ``ozk_solver``
      - 1
-     - 60,567
-     - 8,845
+     - 61,424
+     - 8,858
      - 5 ``fakeram7_128x64``
    * - ``ozk_regs``
      - 1
-     - 32,319
-     - 4,075
+     - 33,949
+     - 4,267
      - none
    * - ``ozk_lut_gen``
      - 1
@@ -893,33 +890,32 @@ models.
      - none
    * - ``ozk_seq``
      - 1
-     - 12,096
-     - 1,659
+     - 34,809
+     - 3,672
      - none
    * - ``ozk_bank_mgr``
      - 1
-     - 2,257
-     - 168
+     - 2,513
+     - 348
      - 2 ``fakeram7_256x32``
    * - top level (``ozk_dpd_macro``, ``ozk_dpd``, ``ozk_seq_fit``)
      - 1
-     - 2,958
+     - 3,059
      - 51
      - none
 
-The full build has 5,483,640 cells, 383,128 of them flip-flops, and 51 RAM
+The full build has 5,664,806 cells, 395,741 of them flip-flops, and 51 RAM
 macros (20 ``fakeram7_256x256``, 26 ``fakeram7_256x32`` and 5
 ``fakeram7_128x64``). The correlator count takes every tile lane as a wide
 one, so it is slightly high.
 
-The worst setup slack of the full build at the slow corner is +718.4 ps. The
+The worst setup slack of the full build at the slow corner is +818.8 ps. The
 path runs from the ``i_paddr`` port (651 ps input delay) through the APB
-decode of the register block (1,039.0 ps) and the LUT write steering of the
-bank manager (500.8 ps) to the ``i_lut_wr`` port of the first actuator, whose
-model asks 345.8 ps for setup. The bank manager drives that bus to all four
-actuators without a buffer tree, which gives it a 690 ps slew, and the
-actuator model does not grow with input slew. The figure will change once
-placement buffers this net.
+decode of the register block (1,068.9 ps to ``o_apb_theta_req``) and the
+theta grant of the bank manager (115.7 ps) to the ``i_theta_wr_gnt`` port of
+the solver, whose model asks 564.8 ps for setup. The worst reset path has
++1,527.1 ps (to ``o_pslverr``), and the worst hold slack at the fast corner
+is +32.7 ps (from the correlator into the solver).
 
 .. list-table:: Worst setup path into and out of each unit (``make synth SYNTH_DESIGN=macro``)
    :header-rows: 1
@@ -931,74 +927,74 @@ placement buffers this net.
      - Worst path out of the unit
      - Slack (ps)
    * - actuator, chain 0
-     - ``i_paddr`` port through the register block and the bank manager
-     - +718.4
-     - ``o_drain`` to ``i_lut_wr`` of chain 0
-     - +1,337.4
+     - ``i_paddr`` port through the register block to ``i_lut_rd_node``
+     - +1,705.6
+     - ``o_drain`` to ``i_theta_wr_gnt`` of the solver
+     - +1,363.5
    * - actuator, chains 1 to 3
      - same path
-     - +733.0 to +886.3
-     - same path
-     - +1,264.9 to +1,344.3
+     - +1,705.6
+     - ``o_drain`` or ``o_live_sel`` to the same port
+     - +1,357.6 to +1,438.2
    * - solver
      - ``i_paddr`` port to ``i_theta_wr_gnt``
-     - +830.7
+     - +818.8
      - ``o_theta_rd_req`` to its own ``i_theta_wr_gnt``
-     - +2,067.2
+     - +2,246.4
    * - lut_gen
      - ``i_paddr`` port to ``i_theta_rd_gnt``
-     - +1,176.9
+     - +1,059.6
      - ``o_theta_rd_req`` to ``i_theta_wr_gnt`` of the solver
-     - +2,184.7
+     - +2,290.6
    * - bank_mgr
-     - ``i_paddr`` port through the register block to ``i_apb_lut_wr``
-     - +1,231.0
+     - ``i_paddr`` port through the register block to ``i_apb_theta_req``
+     - +1,061.5
      - the worst path of the build
-     - +718.4
+     - +818.8
    * - observation
      - ``o_cap_cfg`` of the sequencer to ``i_cap_cfg``
-     - +1,410.6
+     - +1,417.7
      - ``o_cap_apb_rsp`` to ``i_cap_rsp`` of the register block
-     - +1,934.4
+     - +1,907.7
    * - regs
      - the ``i_paddr`` port into the unit
-     - +1,463.2
+     - +1,388.5
      - the worst path of the build
-     - +718.4
+     - +818.8
    * - correlator
      - ``o_fit_start`` of the sequencer to ``i_rhs``
-     - +1,681.3
+     - +1,579.8
      - ``o_busy`` to its own ``i_start``
-     - +2,235.9
+     - +2,266.0
    * - ilc
      - ``o_job_busy`` of the sequencer to ``i_play_start``
-     - +1,801.7
+     - +1,775.9
      - ``o_pass_busy`` to ``i_rhs`` of the correlator
-     - +2,173.4
+     - +2,270.4
    * - seq
-     - ``o_timer_interval`` of the register block to ``i_timer_interval``
-     - +1,807.2
-     - ``o_job_busy`` to ``i_lut_wr`` of the actuator of chain 0
-     - +805.2
+     - ``o_status`` of the bank manager to ``i_bank_status``
+     - +1,717.4
+     - ``o_job_busy`` to ``i_theta_wr_gnt`` of the solver
+     - +978.3
 
 Each row gives the start and end point of the path, and the report of
 ``make synth SYNTH_DESIGN=macro`` lists them in its ``unit boundaries``
 section. Of the paths in the table that start at a register of a unit
-rather than at a port, the worst is the last row, +805.2 ps. ``check_setup`` reports 670 endpoints that no path reaches: 643
-request inputs of the observation unit, 16 inputs of the register block, 6
-of the ILC engine, 4 of the sequencer and the top-level register
-``play_index_r[0]``. The ones traced by hand are driven by output bits that
-the source unit ties to a constant, which therefore carry no clock-to-output
-arc in its model. Among them are 321 of the 335 request bits from the ILC
-engine and from the correlator, the top bit of the ILC error norm and bit 0
-of the ILC play index. The other endpoints were not traced one by one.
+rather than at a port, the worst is the last row, +978.3 ps.
+``check_setup`` reports 674 endpoints that no path reaches: 643 request
+inputs of the observation unit (321 each from the playback and the
+correlator, one from the pass writes), 20 inputs of the register block, 6 of
+the ILC engine, 4 of the sequencer and the top-level register
+``play_index_r[0]``. The ones traced by hand in an earlier run of this
+build are driven by output bits that the source unit ties to a constant,
+which therefore carry no clock-to-output arc in its model. Among them are
+the request bits from the ILC engine and from the correlator, the top bit of
+the ILC error norm and bit 0 of the ILC play index. The endpoints of this
+run were counted by port, not traced one by one.
 
-The figures above were timed with slow-corner models only, so they include
-no hold check. Hold across a unit boundary is now timed at the fast corner
-from the ``_BC`` models (see Synthesis and layout), but the full build has not
-been timed again with them (see Full build as one command). The reset was
-false-pathed in every unit and at the top level when these figures were
-measured, so they exclude the reset paths. Clocks are ideal.
+Hold across a unit boundary is timed at the fast corner from the ``_BC``
+models (see Synthesis and layout). The reset paths are timed with the ideal
+reset tree and its allowance of Unit timing. Clocks are ideal.
 
 The hold check of a design with unit models was run on the correlator tile
 (``make synth SYNTH_DESIGN=corr_tile_shell``, after ``make synth
@@ -1013,12 +1009,8 @@ Full build as one command
 ``make synth-macro`` has not been run as one command on the present RTL. It
 synthesizes every unit before the top level and takes hours, with the
 actuator alone over an hour, and it must not share the machine with a
-layout. The layout of the LUT generator had not finished when these figures
-were written (see Layout), and the other builds on the machine left between
-0 and 6 GB of memory free, with swap in use, while it ran. The registered
-LUT write of the bank manager had not reached the main branch either. The
-hierarchical timing above therefore remains the figure of the full build,
-and the full build has no fast-corner hold figure yet.
+layout. Its steps were run one at a time instead, on the commits given
+above, and they give the figures of the full build.
 
 Small-cell build
 ----------------
