@@ -785,15 +785,16 @@ changes.
      - b61aa18
      - timed
 
-Every unit timed here meets 307.2 MHz at the slow corner after synthesis. The
-smallest margin is +877.1 ps, in the register block, on a path from an input
-port to an output port. The observation unit's row (+1,009.7 ps) predates its
-latest changes and excludes the reset paths. The worst reset paths of the
-rows with the reset timed have +1,527.1 ps (``regs``, to ``o_pslverr``, which
-the reset gates), +1,987.1 ps (``seq``), +2,163.1 ps (``obs_slip``), +2,021.9 ps (``bin_fit``), +2,064.4 ps
-(``bank_mgr``), +2,074.2 ps (``lut_gen``), +2,094.6 ps (``ilc``), +2,216.8 ps
-(``capture_mem``), +1,993.4 ps (``solver``), +2,261.9 ps (``corr_lane``),
-+2,252.8 ps (``corr_tile_shell``) and +2,086.5 ps (``correlator``). The Small-cell units are listed under
+Every unit timed here meets 307.2 MHz at the slow corner after synthesis
+with its reset paths timed, apart from the ``corr_tile`` row. The smallest
+margin is +877.1 ps, in the register block, on a path from an input port to
+an output port. The worst reset paths have +1,527.1 ps (``regs``, to
+``o_pslverr``, which the reset gates), +2,031.9 ps (``observation``),
++2,163.1 ps (``obs_slip``), +2,059.1 ps (``seq``), +2,025.9 ps
+(``bin_fit``), +2,064.4 ps (``bank_mgr``), +2,074.2 ps (``lut_gen``),
++2,094.6 ps (``ilc``), +2,216.8 ps (``capture_mem``), +1,993.4 ps
+(``solver``), +2,261.9 ps (``corr_lane``), +2,252.8 ps (``corr_tile_shell``)
+and +2,086.5 ps (``correlator``). The Small-cell units are listed under
 Small-cell build. The paths marked as
 without a register run from an input port to an output port through logic
 only, so each is charged both port delays. The full build times them again
