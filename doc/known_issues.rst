@@ -17,18 +17,14 @@ Features not yet built
      - Reason and state
    * - Full Macro synthesis and layout
      - The full Macro build is synthesized unit by unit and its top level is
-       timed against slow-corner unit models (``make synth-macro``,
-       +718.4 ps, 5,483,640 cells). ``make synth-macro`` has not been run as
-       one command, so the full build has not been timed on the present RTL
-       and its hold across unit boundaries at the fast corner, which the
-       fast-corner models now allow, has not been checked. One flat Yosys run
-       of the whole build ran out of memory. These figures were measured with
-       the reset false-pathed, so they exclude the reset paths. The
-       port-slack models ignore
-       input slew and output load. No unit has a finished layout. The LUT
-       generator run was stopped in detailed routing on a loaded machine
-       (see Layout in the sign-off document), and the other units have not
-       been placed.
+       timed against unit models (the steps of ``make synth-macro``,
+       +818.8 ps, hold +32.7 ps, 5,664,806 cells, with the reset paths
+       timed). ``make synth-macro`` has not been run as one command, and one
+       flat Yosys run of the whole build ran out of memory. The port-slack
+       models ignore input slew and output load. No unit has a finished
+       layout. The LUT generator run was stopped in detailed routing on a
+       loaded machine (see Layout in the sign-off document), and the other
+       units have not been placed.
    * - Small-cell synthesis
      - The Small-cell build is timed after synthesis only, against unit
        models, and its units on two commits (the observation unit and the
@@ -124,23 +120,12 @@ Weaknesses
        manager the proof was started once and stopped by its 900 s limit, so
        the waiver now rests on ``SEL_BYPASS`` being encoded as zero in the
        package, not on a proof of the present RTL.
-   * - Units timed before their latest changes
-     - The observation unit and the 12-branch actuator were changed after
-       their last synthesis (live slip checks, the capture stop on a fail,
-       the start-clock tap select and the largest-lag coherence of the slip
-       check, the carried rounding of the Farrow fine taps, the withdraw in
-       the select controller). Every other unit was last timed on the RTL
-       before the present divergence reference of the ILC engine, the
-       ``RESULT`` gating of the register block and the resets of the
-       remaining pipeline valid bits. Their rows in the sign-off document
-       are marked so.
-   * - Unit figures without the reset paths
-     - The observation unit, the correlator tile (``corr_tile`` and
-       ``corr_tile_shell``), the correlator and the 12-branch actuator of the
-       Macro build were last timed
-       while the constraint declared a false path from the reset, so their
-       figures exclude the reset paths. Their rows in the sign-off document
-       are marked so.
+   * - Correlator tile in one run
+     - The ``corr_tile`` row of the sign-off document, the whole tile mapped
+       in one run, predates the latest changes to the tile and excludes the
+       reset paths. The tile is timed on the present RTL in two parts
+       (``corr_lane`` and ``corr_tile_shell``) with its reset paths. Every
+       other unit was timed on its present RTL with the reset paths.
    * - Reset tree before placement
      - Every synthesis figure with the reset timed treats the reset tree as
        ideal and charges 300 ps for it, the delay of an unloaded tree of six
@@ -257,16 +242,6 @@ Weaknesses
        unused and never logged. A change applied on the strobe timeout and a
        saturated LUT entry are only counted, so the tests print these counts
        rather than check a log entry or an interrupt.
-   * - Full build before the register changes
-     - The read multiplexer of each chain gained four words
-       (``CH_LOOP_GAIN``, ``CH_NOISE_ENERGY``, ``CH_PEAK_BANK0`` and
-       ``CH_PEAK_BANK1``), and the sequencer now drives the kept noise
-       energies and peaks out to the register block. The full build's
-       +718.4 ps was measured on the RTL before them. The register block
-       and the sequencer alone have been timed again since (+877.1 ps and
-       +1,161.4 ps with their reset paths), but the full build has not. Nor
-       have the full builds been timed since ``CH_LOOP_GAIN.JMAX`` runs
-       from the register block to the ILC engine.
    * - Register meetings not tested
      - A job command meeting a timer visit, an APB and a job theta access, a
        counter clear meeting an event, and several log entries on one clock
@@ -278,12 +253,12 @@ Weaknesses
        ignored, so the test could tell the two apart.
    * - Paths between units
      - Paths across unit boundaries are timed at the top level of the full
-       build. The worst is +718.4 ps, from ``i_paddr`` through the register
-       block and the bank manager into the LUT write port of an actuator.
-       That net is unbuffered before placement (690 ps slew into four
-       actuators), which the unit models do not account for.
+       build. The worst is +818.8 ps, from ``i_paddr`` through the register
+       block and the bank manager into the theta grant of the solver. Nets
+       that fan out to the four actuators are unbuffered before placement,
+       and the unit models do not grow with input slew.
    * - Unreached endpoints of the full build
-     - The timing of the full build lists 670 endpoints that no path
+     - The timing of the full build lists 674 endpoints that no path
        reaches. The ones traced are driven by output bits that their source
        unit ties to a constant. The rest have not been traced one by one.
    * - OBS write after a failed capture

@@ -1060,8 +1060,8 @@ does not change that unit.
    * - ``bin_fit``
      - ``ozk_bin_fit``
      - defaults (``CHAINS`` 2)
-     - 77,221
-     - 9,153
+     - 77,376
+     - 9,162
      - 2 ``fakeram7_64x256``
    * - ``bin_slope``
      - ``ozk_bin_slope``
@@ -1078,13 +1078,13 @@ does not change that unit.
    * - ``seq_small``
      - ``ozk_seq``
      - ``CHAINS`` 2
-     - 33,100
+     - 32,577
      - 3,481
      - none
    * - ``regs_small``
      - ``ozk_regs``
      - ``CHAINS`` 2, ``BRANCHES`` 1, ``ORX_WIDTH`` 10
-     - 22,945
+     - 22,752
      - 2,663
      - none
 
@@ -1118,10 +1118,10 @@ of 859f56d.
      - +2,094.6 ps
      - ``u_pass.u_ref_norm.flush_r``
    * - ``bin_fit``
-     - +1,453.9 ps
-     - ``u_acc.ref_r`` to the product register ``u_acc.ii_r``
-     - +2,021.9 ps
-     - ``slope_wr_node_r``
+     - +1,495.2 ps
+     - ``stage_r[0]`` to ``stage_r[1]`` in the CORDIC of ``u_acc``
+     - +2,025.9 ps
+     - ``slope_wr_value_r``
    * - ``bin_slope``
      - +2,024.1 ps
      - ``i_job_chain`` to the read register of the table of chain 0, bank 0
@@ -1133,14 +1133,14 @@ of 859f56d.
      - +2,177.8 ps
      - ``o_arm_now`` register
    * - ``seq_small``
-     - +1,084.5 ps
-     - ``i_bank_status`` to ``u_trial.floor_low_r``
-     - +1,986.4 ps
-     - ``u_steps.u_ilc.phase``
+     - +1,166.8 ps
+     - ``i_bank_status`` to ``u_trial.floor_high_r``
+     - +2,048.5 ps
+     - ``u_trial.u_ctrl.phase``
    * - ``regs_small``
-     - +1,045.8 ps
+     - +1,125.7 ps
      - ``i_paddr`` to ``o_apb_theta_req``, without a register
-     - +1,537.7 ps
+     - +1,503.1 ps
      - the ``o_pslverr`` port, which the reset gates
 
 The observation unit of the Small-cell build was synthesized on the RTL of
