@@ -27,10 +27,8 @@ Features not yet built
        units have not been placed.
    * - Small-cell synthesis
      - The Small-cell build is timed after synthesis only, against unit
-       models, and its units on two commits (the observation unit and the
-       top level on 57bc9ba, the other units on 4063f4d, before the
-       divergence, ``RESULT`` and reset changes of the ILC engine, register
-       block, sequencer and bin fitter).
+       models (the steps of ``make synth-small`` run one at a time, +889.9 ps
+       in the observation unit), and has no layout.
    * - Netlist test of the top level
      - No gate-level test of the top level was run. The smallest top level
        that keeps every unit is well over a million cells, which can be

@@ -1042,8 +1042,8 @@ does not change that unit.
    * - ``observation_small``
      - ``ozk_observation``
      - ``CHAINS`` 2
-     - 737,172
-     - 49,731
+     - 749,245
+     - 51,019
      - 20 ``fakeram7_256x256``, 24 ``fakeram7_256x32``
    * - ``actuator_small``
      - ``ozk_actuator``
@@ -1089,8 +1089,9 @@ does not change that unit.
      - none
 
 Every figure of this section was measured with the reset timed as described
-under Unit timing, on the RTL of commit 4063f4d, and the ``ilc`` rows on that
-of 859f56d.
+under Unit timing. The observation unit was synthesized on the RTL of commit
+4d2de4c, and the other units and the top level on b61aa18. None of these
+units has changed between its commit and b61aa18.
 
 .. list-table:: Worst setup paths of the Small-cell units
    :header-rows: 1
@@ -1102,10 +1103,10 @@ of 859f56d.
      - Worst reset path slack
      - Reset path end
    * - ``observation_small``
-     - +977.7 ps
+     - +889.9 ps
      - ``o_reject_count`` register of the capture controller to the
        ``o_cap_reason`` port
-     - +2,053.4 ps
+     - +2,049.3 ps
      - ``step_r`` of the gain estimate in the refinement
    * - ``actuator_small``
      - +1,622.4 ps
@@ -1143,19 +1144,16 @@ of 859f56d.
      - +1,503.1 ps
      - the ``o_pslverr`` port, which the reset gates
 
-The observation unit of the Small-cell build was synthesized on the RTL of
-this release (commit 57bc9ba, with the start-clock tap select, the
-largest-lag coherence and the carried Farrow rounding), the other units on
-commit 4063f4d. ``make synth SYNTH_DESIGN=small`` then timed the top level
-against the eight unit models on 57bc9ba. With its units the build holds
-1,326,676 cells, 110,016 flip-flops and 46 RAM macros (20
-``fakeram7_256x256``, 24 ``fakeram7_256x32``, 2 ``fakeram7_64x256``). The
-worst path of the top level is +1,127.4 ps (``i_paddr[15]`` into the bank
-manager), its worst reset path +1,537.7 ps (to ``o_pslverr``) and its worst
-hold slack at the fast corner +35.9 ps (``play_index_r`` into the
-observation unit). The worst path of the whole build is therefore the
-+977.7 ps of the observation unit, and every path meets 307.2 MHz at the
-slow corner after synthesis with its reset paths timed.
+``make synth SYNTH_DESIGN=small`` timed the top level against the eight unit
+models. With its units the build holds 1,338,639 cells, 111,368 flip-flops
+and 46 RAM macros (20 ``fakeram7_256x256``, 24 ``fakeram7_256x32``, 2
+``fakeram7_64x256``). The worst path of the top level is +1,207.9 ps
+(``i_paddr[15]`` into the bank manager), its worst reset path +1,503.1 ps
+(to ``o_pslverr``) and its worst hold slack at the fast corner +35.9 ps
+(``play_index_r`` into the observation unit). The worst path of the whole
+build is therefore the +889.9 ps of the observation unit, and every path
+meets 307.2 MHz at the slow corner after synthesis with its reset paths
+timed.
 
 The bank manager of the Small-cell build keeps its two theta arrays (128 x
 32 bits each) in 8,192 flip-flops, because at two chains they are not above
