@@ -66,16 +66,10 @@ Checks that fail or do not run
        cells and the complex multipliers 37 %. A correlator of 64 lanes is
        about half a million gates. Layout of the full design is not expected
        to be feasible in the reference flow without reduced sizes.
-   * - CI run time
-     - ``.ci/run`` took about 40 minutes in a fresh clone on 8 cores, while
-       one synthesis run shared the machine (``make test`` 1,932 s with 109
-       tests on 4 jobs, ``make mutants`` 429 s with all 30 rows), against
-       the half-hour aim. Most of ``make test`` is the cold build of the two
-       top-level harnesses and the identification runs that wait for it.
    * - ``make coverage``
      - On the last full ``make test`` before landing, the Macro build reached
-       97.5 % of its lines, 97.0 % of its branches and 84 of 85 cover points,
-       and the Small-cell build 96.7 %, 96.9 % and 78 of 82. The missed
+       97.4 % of its lines, 97.1 % of its branches and 84 of 85 cover points,
+       and the Small-cell build 96.6 %, 97.0 % and 78 of 82. The missed
        points are listed in ``dv/coverage/known_misses.txt`` and in the next
        entries.
    * - Observation testbench without coverage

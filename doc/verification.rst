@@ -2109,21 +2109,22 @@ Target                               Guard (s)   Processor (s)   Wall (s)
 ``test-lut_gen_unit`` (2 runs)       300, 300    0.0, 0.0        0.2, 0.1
 ===================================  ==========  ==============  ==============
 
+The last full ``.ci/run``, in a fresh clone of 9a3c61c on 8 cores, took
+29 minutes, while synthesis runs shared the machine for part of it.
+
 ==========================  ==================================================
 CI step                     Run time
 ==========================  ==================================================
-``make lint``               13 s, from the last full CI run, plus the Verible
-                            check of every RTL file (12 s)
-``make test``               950 s in the last full CI run, without coverage.
-                            1,250 to 1,500 s expected with coverage.
-``make elab``               37 s, from the last full CI run
-``make coverage``           18 s on the data above
-``make formal``             276 s for its 8 proofs on a loaded machine (see
-                            Formal proofs, Results). It runs in the background
-                            beside ``make test``. Each proof is limited to
-                            600 s.
-``make mutants``            1,649 s with ``JOBS=4`` on a loaded machine (see
-                            CI time). Mutant runs are built without coverage.
+``make lint``               14 s, with the Verible format check of every RTL
+                            file
+``make test``               1,446 s for 116 tests on 4 jobs, with coverage and
+                            cold harness builds
+``make elab``               39 s
+``make coverage``           5 s on the data of that run
+``make formal``             85 s for its 8 proofs, in the background beside
+                            ``make test``. Each proof is limited to 600 s.
+``make mutants``            283 s for the 30 rows. Mutant runs are built
+                            without coverage.
 ==========================  ==================================================
 
 CI time
