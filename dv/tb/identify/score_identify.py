@@ -647,7 +647,7 @@ def score_diverge_slow(run, trace):
     result = run.value("result", int)
     reruns, first_rerun = (int(v) for v in run.value("reruns").split())
     iterations = run.value("iterations", int)
-    run.check(step * jmax > init_gain << 13,
+    run.check(adapt.step_exceeds_bound(step, jmax, init_gain),
               f"step 0x{step:04X} with Jmax 0x{jmax:04X} and init gain 0x{init_gain:04X} is not above 2/Jmax")
     figures.append(f"Jmin {jmin / 4096:.4f}, Jmax {jmax / 4096:.4f}, step {step / 8192:.4f} "
                    f"= {step * jmax / 8192 / 4096:.3f}/Jmax")

@@ -111,11 +111,6 @@ def diverged(error_total, prev_total, rho):
     return left > right
 
 
-def bound_exceeded(step, jmax, init_gain):
-    """Step bound of the linear law, step * jmax > init_gain << 13, left out for a zero Jmax."""
-    return jmax != 0 and step * jmax > init_gain << 13
-
-
 def plant(u_i, u_q, rng, noise, extra=0.0):
     u = (u_i + 1j * u_q) / 65536.0
     drive = 1.6 * u
@@ -198,7 +193,7 @@ class Case:
         # and a rerun of iteration 1 sets 2 E(1) again.
         checked = kind == PASS_UPDATE and iteration >= 2 and self.reference is not None
         bounded = kind == PASS_UPDATE and not cfg["gain_law"]
-        bound_first = bounded and bound_exceeded(gamma >> self.halvings, jmax, cfg["init_gain"])
+        bound_first = bounded and adapt.step_exceeds_bound(gamma >> self.halvings, jmax, cfg["init_gain"])
         error_first = checked and diverged(err_total, self.reference, rho)
         bound_rerun = error_rerun = False
         if bound_first or error_first:
@@ -207,7 +202,7 @@ class Case:
             else:
                 self.halvings = 1
                 runs = 2
-                bound_rerun = bounded and bound_exceeded(gamma >> 1, jmax, cfg["init_gain"])
+                bound_rerun = bounded and adapt.step_exceeds_bound(gamma >> 1, jmax, cfg["init_gain"])
                 error_rerun = checked and diverged(err_total, err_total, rho)
                 fail = bound_rerun or error_rerun
             self.reference = 2 * err_total if iteration <= 1 else err_total
@@ -541,12 +536,12 @@ def main():
     src = update(1, MEM_PLAY1, auto_cfg, jmax=loop_jmax,
                  auto=dict(gains=True, jmin=GAIN_ONE, jmax=GAIN_ONE, register=2000))
     case.expect(bound=True, runs=2, fail=False)
-    assert not bound_exceeded(2000, loop_jmax, auto_cfg["init_gain"])
+    assert not adapt.step_exceeds_bound(2000, loop_jmax, auto_cfg["init_gain"])
     auto_cfg = dict(bound_cfg, gamma=auto_step(2 * GAIN_ONE, 2 * GAIN_ONE))
     update(1, src, auto_cfg, jmax=loop_jmax,
            auto=dict(gains=True, jmin=2 * GAIN_ONE, jmax=2 * GAIN_ONE, register=30000))
     case.expect(bound=False, runs=1)
-    assert bound_exceeded(30000, loop_jmax, auto_cfg["init_gain"])
+    assert adapt.step_exceeds_bound(30000, loop_jmax, auto_cfg["init_gain"])
 
     # An abort in the rerun of iteration 1, then one in iteration 2, which clears
     # the halving, so the full step is bounded and halved again. Iteration 3
