@@ -1,5 +1,7 @@
 // test list, in name order: the file that holds a test, then its name and call
 
+`include "ozk_tb_test_auto_gain.svh"
+
 `include "ozk_tb_test_bypass.svh"
 `OZK_TB_TEST("bypass", test_bypass())
 
@@ -46,6 +48,8 @@
 
 `include "ozk_tb_test_small_abort.svh"
 `OZK_TB_TEST("small_abort", test_small_abort())
+
+`OZK_TB_TEST("small_auto_gain", test_auto_gain())
 
 `include "ozk_tb_test_small_corners.svh"
 `OZK_TB_TEST("small_abort_phases", test_small_abort_phases())
@@ -103,6 +107,7 @@
 `include "ozk_tb_test_abort_armed.svh"
 `OZK_TB_TEST("abort_armed", test_abort_armed())
 
+`OZK_TB_TEST("auto_gain", test_auto_gain())
 `OZK_TB_TEST("average", test_average())
 `OZK_TB_TEST("bitexact", test_bitexact())
 
