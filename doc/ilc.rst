@@ -217,23 +217,28 @@ When ``ilc_cfg_t.auto_step`` is set, an update pass takes gamma from
 the smallest and largest normalized gain (Jmin and Jmax) during the gain
 estimate of the first capture of an identification, before the first update
 pass. It gives them on ``i_jmin`` and ``i_jmax`` in unsigned Q4.12
-(``loop_gain_t``) with a one-clock ``i_gain_extremes_valid``. The step is
-formed by the sequential divider as
+(``loop_gain_t``) with a one-clock ``i_gain_extremes_valid``. Because the
+gains are measured on u(1) = init_gain * yd, the loop gains are Jmin and Jmax
+over the init gain, and the step that centres the loop is
+``2 * init_gain / (Jmin + Jmax)``. The sequential divider forms it from the
+init gain of ``i_cfg`` on the ``i_gain_extremes_valid`` clock as
 
-``gamma = min(65535, floor(2^26 / (Jmin + Jmax)))``
+``gamma = min(65535, floor((init_gain << 13) / (Jmin + Jmax)))``
 
-in Q3.13, so the step is rounded down. A sum of 1024 or less, which means
-Jmin + Jmax at or below 0.25, saturates to 65535, and so does a zero sum. The
-largest sum (2 * 65535) gives 512. The result is placed on ``o_auto_step``
-with a one-clock ``o_auto_step_valid`` exactly 30 clocks after the
-``i_gain_extremes_valid`` clock, and it holds until the next result. The
-sequencer can store it into the chain's ``align_t.step`` so that tracking uses
-it later. A new pair that arrives while a division runs is divided next, and
-only its result is published.
+in Q3.13, with the init gain in Q3.13 and the sum in Q4.12, so the step is
+rounded down. It therefore never exceeds the step bound of the same Jmax. A
+sum at or below ``init_gain / 8`` (Jmin + Jmax at or below a quarter of the
+init gain) saturates to 65535, and so does a zero sum. A zero init gain gives
+a step of 0. The result is placed on ``o_auto_step`` with a one-clock
+``o_auto_step_valid`` exactly 32 clocks after the ``i_gain_extremes_valid``
+clock, and it holds until the next result. The sequencer can store it into
+the chain's ``align_t.step`` so that tracking uses it later. A new pair that
+arrives while a division runs is divided next, and only its result is
+published.
 
 The engine uses the result from its ``o_auto_step_valid`` until the next init
 pass start, abort or reset. An update pass that starts while a division runs
-waits for it before ``o_cond_start``, by at most 30 clocks. If no result is in
+waits for it before ``o_cond_start``, by at most 32 clocks. If no result is in
 force, the pass uses ``align_t.step``. The automatic step is halved on a
 divergence like a programmed one and is reported on ``o_step_used``. A
 tracking pass always uses ``align_t.step``.
@@ -365,7 +370,7 @@ ozk_ilc_clip           magnitude clip for one sample              9
 ozk_ilc_writer         4 pairs into a word, 2-word write queue
 ozk_norm_acc           sum of squares and FP32 conversion         8
 ozk_ilc_diverge        divergence and reference comparisons       4
-ozk_ilc_step           automatic step, sum and 27-bit division    30
+ozk_ilc_step           automatic step, sum and 29-bit division    32
 =====================  =========================================  =======
 
 The step bound takes two stages in ``ozk_ilc_pass``, the product of the step
@@ -386,9 +391,11 @@ clip, the tracking pass, the norms, the divergence checks and the automatic
 step, and a floating-point model of the gain law. The automatic step model is
 also compared with the adaptation model of the reference model package.
 
-The sequence first checks the automatic step for 20 pairs of Jmin and Jmax,
-among them both saturating ends, then a second pair given during a division
-and an abort during a division. It then runs an init pass, a linear
+The sequence first checks the automatic step for 30 sets of Jmin, Jmax and
+init gain, among them both saturating ends, a zero init gain and the largest
+one, then a second pair given during a division with another init gain, which
+the testbench changes again after the valid clock, and an abort during a
+division. It then runs an init pass, a linear
 identification with one rescued and one aborted divergence, a gain-law
 identification with beta halved, a tracking pass with unused samples, an
 NMSE pass of 8192 samples with saturated errors, and two norms that differ
@@ -403,8 +410,9 @@ bound is not halved, and one LSB of Jmax more halves it in iteration 2, after
 which a Jmax of 0xFFFF fails the halved step in iteration 3. Steps of twice
 the bound plus 1 and plus 2 are halved, and the second then fails in the same
 iteration. A zero Jmax and the gain law leave a step of 0xFFFF alone. An
-automatic step above the bound is halved while the register step is below it,
-and one below the bound passes while the register step is above it. A bound
+automatic step of 1.0 from gains of 0.625 is halved while the register step
+is below the bound, and one of 0.5 from gains of 1.25 passes while the
+register step is above it. A bound
 detection followed by an error detection fails, and so does the reverse order.
 An abort in the rerun of iteration 1 and one in iteration 2 are followed by
 the same pass, the second of which is halved again because the abort cleared
@@ -433,10 +441,10 @@ clipped magnitude above LIM                  none
 norms and divergence decisions               exact, 93 passes
 reruns and divergence failures               16 and 6, as modelled
 norms or step changed inside a pass          never
-playback gaps or wrong pairs                 none in 125107 pairs
+playback gaps or wrong pairs                 none in 125123 pairs
 buffer switch after ``o_pass_done``          17 clocks at most
 pass overhead per run                        44 clocks at most
-automatic step                               exact, 20 pairs, 30 clocks
+automatic step                               exact, 30 sets, 32 clocks
 aborts with done, fail or a late write       none in 34 aborts
 ``o_pass_busy`` after ``i_abort``            3 clocks at most (limit 4)
 playback request after ``i_abort``           4 clocks at most (limit 4)

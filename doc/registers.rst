@@ -351,7 +351,7 @@ Identification and tracking settings
      - AUTO_STEP
      - RW
      - 0
-     - 1 sets the step to 2/(Jmin+Jmax) from the measured gains.
+     - 1 sets the step to 2 g/(Jmin+Jmax) from the measured gains, g the init gain.
    * -
      -
      - 6
@@ -1093,7 +1093,7 @@ value serves averaged and live captures.
 
 ``CH_LOOP_GAIN`` holds the loop gain extremes that the last alignment
 estimate of the chain measured, the same words from which the automatic step
-``2/(Jmin + Jmax)`` is divided. Every estimate that completes with at least
+``2 * ILC_INIT_GAIN / (Jmin + Jmax)`` is divided. Every estimate that completes with at least
 one sample at or above ``ILC_AMP_THRESHOLD`` writes both fields, whether or
 not ``ILC_CTRL.AUTO_STEP`` is set. A failed estimate, or one that finds no
 such sample, leaves the register as it was. The update passes of an

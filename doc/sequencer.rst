@@ -163,9 +163,10 @@ The update of the observation unit (delay, fraction, c and ``known``) is
 written into the ``CH_ALIGN_*`` registers of the chain and replaces the
 latched alignment of the job, so the update passes, the baseline and the
 verification of this job use it. The gain extremes go straight to the ILC
-engine. When ``ILC_CTRL.AUTO_STEP`` is set, the step 2/(Jmin+Jmax) of the
-ILC engine is also written into ``CH_ALIGN_STEP`` and the latched alignment
-when ``o_auto_step_valid`` is raised. The update pass waits for that step.
+engine. When ``ILC_CTRL.AUTO_STEP`` is set, the automatic step of the ILC
+engine, ``2 * init_gain / (Jmin + Jmax)``, is also written into
+``CH_ALIGN_STEP`` and the latched alignment when ``o_auto_step_valid`` is
+raised. The update pass waits for that step.
 
 A failed estimate ends the job with the error code of the observation unit
 (``ERR_OUT_OF_WINDOW``) in PHASE_ALIGN. The update that comes with the
@@ -616,10 +617,10 @@ K = 2, L = 1) from alignment registers that hold no alignment, with
 ``AUTO_STEP`` set and a search window of lags 58 to 73. It checks that exactly
 one estimate was started, that ``CH_ALIGN_DELAY`` reads the plant delay with
 ``KNOWN`` set, and that ``CH_ALIGN_STEP`` equals
-``min(65535, floor(2^26 / (Jmin + Jmax)))`` formed by the testbench from the
-gain extremes. MONITOR, TRACK and VERIFY of the shadow bank reloaded through
-the LUT window (with ``MARGIN`` lowered to 0x0200) then run on the estimated
-alignment.
+``min(65535, floor((init_gain << 13) / (Jmin + Jmax)))`` formed by the
+testbench from the gain extremes and ``ILC_INIT_GAIN``. MONITOR, TRACK and
+VERIFY of the shadow bank reloaded through the LUT window (with ``MARGIN``
+lowered to 0x0200) then run on the estimated alignment.
 
 With ``ALIGN_FIXED`` set, IDENTIFY must be refused with ``ERR_NO_ALIGNMENT``
 while ``KNOWN`` is clear, and once the plant alignment is programmed it must

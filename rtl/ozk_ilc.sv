@@ -65,16 +65,17 @@ module ozk_ilc
   assign step_clear = i_abort || (i_pass_start && !o_pass_busy && i_pass_kind == PASS_INIT);
 
   ozk_ilc_step u_step (
-      .i_clk  (i_clk),
+      .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(step_clear),
       .i_valid(i_gain_extremes_valid),
-      .i_jmin (i_jmin),
-      .i_jmax (i_jmax),
-      .o_step (o_auto_step),
+      .i_jmin(i_jmin),
+      .i_jmax(i_jmax),
+      .i_init_gain(i_cfg.init_gain),
+      .o_step(o_auto_step),
       .o_valid(o_auto_step_valid),
       .o_known(auto_known),
-      .o_busy (auto_busy)
+      .o_busy(auto_busy)
   );
 
   ozk_ilc_playback u_playback (

@@ -8,6 +8,7 @@ module ozk_ilc_step
     input logic i_valid,
     input loop_gain_t i_jmin,
     input loop_gain_t i_jmax,
+    input logic [STEP_W-1:0] i_init_gain,
 
     output logic [STEP_W-1:0] o_step,
     output logic o_valid,
@@ -15,21 +16,28 @@ module ozk_ilc_step
     output logic o_busy
 );
 
-  localparam int STEP_FRAC_BITS = 13;
   localparam int SUM_W = LOOP_GAIN_W + 1;
-  localparam int NUMERATOR_SHIFT = 1 + STEP_FRAC_BITS + LOOP_GAIN_FRAC_BITS;
-  localparam int NUM_W = NUMERATOR_SHIFT + 1;
-  localparam logic [NUM_W-1:0] NUMERATOR = NUM_W'(1) << NUMERATOR_SHIFT;
+  localparam int NUMERATOR_SHIFT = 1 + LOOP_GAIN_FRAC_BITS;
+  localparam int NUM_W = STEP_W + NUMERATOR_SHIFT;
   localparam logic [STEP_W-1:0] STEP_MAX = '1;
 
-  // gain sum
-  logic [SUM_W-1:0] sum_r;
+  // gain sum and init gain
+  logic [ SUM_W-1:0] sum_r;
+  logic [STEP_W-1:0] init_gain_r;
+  logic [ NUM_W-1:0] numerator;
 
   always_ff @(posedge i_clk) begin
-    if (i_valid) sum_r <= SUM_W'(i_jmin) + SUM_W'(i_jmax);
+    if (i_valid) begin
+      sum_r <= SUM_W'(i_jmin) + SUM_W'(i_jmax);
+      init_gain_r <= i_init_gain;
+    end
   end
 
-  // 2 / (Jmin + Jmax) in Q3.13 is 2^26 / sum with the sum in Q4.12
+  // The measured gains are relative to u(1) = init_gain * yd, so the loop
+  // gains are Jmin and Jmax over the init gain. 2 * init_gain / (Jmin + Jmax)
+  // in Q3.13 is init_gain << 13 over the Q4.12 sum.
+  assign numerator = {init_gain_r, NUMERATOR_SHIFT'(0)};
+
   logic divide_start;
   logic divide_busy;
   logic divide_done;
@@ -40,7 +48,7 @@ module ozk_ilc_step
   assign divide_start = pending_r && !divide_busy;
 
   // verilator lint_off PINCONNECTEMPTY
-  // a zero sum already gives an all-ones quotient, which saturates, and the remainder is not used
+  // a zero sum gives an all-ones quotient, which saturates, and the remainder is not used
   ozk_seq_div #(
       .NUM_W(NUM_W),
       .DEN_W(SUM_W)
@@ -48,7 +56,7 @@ module ozk_ilc_step
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_start      (divide_start),
-      .i_dividend   (NUMERATOR),
+      .i_dividend   (numerator),
       .i_divisor    (sum_r),
       .o_busy       (divide_busy),
       .o_done       (divide_done),

@@ -33,7 +33,7 @@ reg(G,0x028,"JOB_CLOCKS","Clocks since the running job started, or the length of
 reg(G,0x030,"ILC_CTRL","ILC control, latched at job start.",[
  (3,0,"ITERATIONS","RW","8","Iterations K, 1 to 15."),
  (4,4,"GAIN_LAW","RW","0","0 linear law, 1 instantaneous-gain law."),
- (5,5,"AUTO_STEP","RW","0","1 sets the step to 2/(Jmin+Jmax) from the measured gains."),
+ (5,5,"AUTO_STEP","RW","0","1 sets the step to 2 g/(Jmin+Jmax) from the measured gains, g the init gain."),
  (6,6,"ALIGN_FIXED","RW","0","1 makes IDENTIFY use the programmed CH_ALIGN_* values, 0 makes it estimate the alignment."),
  (10,8,"LOG2_L","RW","4","Repetitions averaged per capture, L = 2^LOG2_L, 0 to 6."),
  (15,12,"LOG2_N","RW","13","Capture length, N = 2^LOG2_N samples, 10 to 13.")])

@@ -49,17 +49,19 @@ def linear_delta(step, error):
     return sat(round_shift(step * error, 13), DELTA_MIN, DELTA_MAX)
 
 
-def auto_step(jmin, jmax):
-    """2 / (Jmin + Jmax) with Jmin, Jmax in Q4.12, rounded down to Q3.13 and
-    saturated, checked against the floating-point model."""
+def auto_step(jmin, jmax, init_gain):
+    """2 g / (Jmin + Jmax) with Jmin, Jmax in Q4.12 and the init gain g in
+    Q3.13, rounded down to Q3.13 and saturated. The floating-point model takes
+    the loop gains Jmin / g and Jmax / g and checks it."""
     total = jmin + jmax
     if total == 0:
         return STEP_MAX
-    exact = Fraction(2 * STEP_ONE * GAIN_ONE, total)
+    exact = Fraction(2 * init_gain * GAIN_ONE, total)
     step = min(STEP_MAX, math.floor(exact))
-    if step < STEP_MAX:
-        model = adapt.optimal_step(jmin / GAIN_ONE, jmax / GAIN_ONE) * STEP_ONE
-        assert abs(model - step) < 1.0, (jmin, jmax, model, step)
+    if 0 < step < STEP_MAX:
+        gain = init_gain / STEP_ONE
+        model = adapt.optimal_step(jmin / GAIN_ONE / gain, jmax / GAIN_ONE / gain) * STEP_ONE
+        assert abs(model - step) < 1.0, (jmin, jmax, init_gain, model, step)
     return step
 
 
@@ -307,8 +309,8 @@ class Case:
             handle.write(" ".join(str(row) for row in abort_rows) + "\n")
         with open(os.path.join(self.out, "gains.txt"), "w") as handle:
             handle.write(f"{len(gain_pairs)}\n")
-            for jmin, jmax in gain_pairs:
-                handle.write(f"{jmin} {jmax} {auto_step(jmin, jmax)}\n")
+            for jmin, jmax, init_gain in gain_pairs:
+                handle.write(f"{jmin} {jmax} {init_gain} {auto_step(jmin, jmax, init_gain)}\n")
 
 
 def nudge_error(case, obs_i, obs_q, log2_n):
@@ -448,13 +450,13 @@ def main():
     case.run(PASS_UPDATE, 1, MEM_PLAY0, MEM_PLAY1, log2_n, cfg, plant(*u, rng, noise),
              auto=dict(gains=False, register=cfg["gamma"]))
     jmin, jmax = int(0.92 * GAIN_ONE), int(1.71 * GAIN_ONE)
-    auto_cfg = dict(cfg, gamma=auto_step(jmin, jmax))
+    auto_cfg = dict(cfg, gamma=auto_step(jmin, jmax, cfg["init_gain"]))
     u = case.buffers[MEM_PLAY1]
     case.run(PASS_UPDATE, 2, MEM_PLAY1, MEM_PLAY0, log2_n, auto_cfg, plant(*u, rng, noise),
              auto=dict(gains=True, jmin=jmin, jmax=jmax, register=0))
     case.run(PASS_INIT, 0, MEM_PLAY0, MEM_PLAY1, log2_n, cfg, zero, mode=MODE_REFERENCE)
     jmin, jmax = int(1.05 * GAIN_ONE), int(1.38 * GAIN_ONE)
-    auto_cfg = dict(cfg, gamma=auto_step(jmin, jmax))
+    auto_cfg = dict(cfg, gamma=auto_step(jmin, jmax, cfg["init_gain"]))
     u = case.buffers[MEM_PLAY1]
     case.run(PASS_UPDATE, 1, MEM_PLAY1, MEM_PLAY0, log2_n, auto_cfg, plant(*u, rng, noise),
              auto=dict(gains=True, jmin=jmin, jmax=jmax, register=3 * STEP_ONE * GAIN_ONE // jmax))
@@ -528,18 +530,22 @@ def main():
     update(4, src, safe_cfg, jmax=STEP_MAX)
     case.expect(bound=True, runs=1, fail=True)
 
-    # Automatic step of 1.0 against a Jmax of 1.6 with a register step below the
-    # bound, then a step of 0.5 with a register step far above it.
+    # Automatic step of 1.0 from gains of 0.625 against a Jmax of 1.6 with a
+    # register step below the bound, then a step of 0.5 from gains of 1.25 with
+    # a register step far above it.
     loop_jmax = int(1.6 * GAIN_ONE)
+    low_gain = int(0.625 * GAIN_ONE)
     case.run(PASS_INIT, 0, MEM_PLAY0, MEM_PLAY1, log2_n, cfg, zero, mode=MODE_REFERENCE)
-    auto_cfg = dict(bound_cfg, gamma=auto_step(GAIN_ONE, GAIN_ONE))
+    auto_cfg = dict(bound_cfg, gamma=auto_step(low_gain, low_gain, bound_cfg["init_gain"]))
+    assert auto_cfg["gamma"] == STEP_ONE
     src = update(1, MEM_PLAY1, auto_cfg, jmax=loop_jmax,
-                 auto=dict(gains=True, jmin=GAIN_ONE, jmax=GAIN_ONE, register=2000))
+                 auto=dict(gains=True, jmin=low_gain, jmax=low_gain, register=2000))
     case.expect(bound=True, runs=2, fail=False)
     assert not adapt.step_exceeds_bound(2000, loop_jmax, auto_cfg["init_gain"])
-    auto_cfg = dict(bound_cfg, gamma=auto_step(2 * GAIN_ONE, 2 * GAIN_ONE))
+    auto_cfg = dict(bound_cfg, gamma=auto_step(2 * low_gain, 2 * low_gain, bound_cfg["init_gain"]))
+    assert auto_cfg["gamma"] == STEP_ONE // 2
     update(1, src, auto_cfg, jmax=loop_jmax,
-           auto=dict(gains=True, jmin=2 * GAIN_ONE, jmax=2 * GAIN_ONE, register=30000))
+           auto=dict(gains=True, jmin=2 * low_gain, jmax=2 * low_gain, register=30000))
     case.expect(bound=False, runs=1)
     assert adapt.step_exceeds_bound(30000, loop_jmax, auto_cfg["init_gain"])
 
@@ -563,13 +569,21 @@ def main():
                  scale_error(case, base_i, base_q, log2_n, math.sqrt(scale)))
         case.expect(bound=False, error=iteration == 4, runs=2 if iteration == 4 else 1, fail=False)
 
-    # gain extremes for the step alone, with both saturating ends
-    gain_pairs = [(GAIN_ONE, GAIN_ONE), (0, 0), (0, 1), (512, 512), (512, 513), (511, 513),
-                  (0xFFFF, 0xFFFF), (0, 0xFFFF), (int(0.5 * GAIN_ONE), int(2.5 * GAIN_ONE)),
-                  (int(0.97 * GAIN_ONE), int(1.03 * GAIN_ONE))]
+    # gain extremes and init gains for the step alone, with both saturating
+    # ends, a zero init gain and the largest one
+    one, quarter = STEP_ONE, STEP_ONE // 4
+    gain_pairs = [(GAIN_ONE, GAIN_ONE, one), (0, 0, one), (0, 1, one), (512, 512, one),
+                  (512, 513, one), (511, 513, one), (0xFFFF, 0xFFFF, one), (0, 0xFFFF, one),
+                  (int(0.5 * GAIN_ONE), int(2.5 * GAIN_ONE), one),
+                  (int(0.97 * GAIN_ONE), int(1.03 * GAIN_ONE), one),
+                  (GAIN_ONE, GAIN_ONE, quarter), (int(0.9 * GAIN_ONE), int(1.1 * GAIN_ONE), STEP_ONE // 2),
+                  (int(0.9 * GAIN_ONE), int(1.1 * GAIN_ONE), 3 * STEP_ONE // 8),
+                  (GAIN_ONE, GAIN_ONE, 0), (0, 0, 0), (0xFFFF, 0xFFFF, STEP_MAX), (0, 1, STEP_MAX),
+                  (4095, 4096, STEP_MAX), (4096, 4096, STEP_MAX), (4096, 4097, STEP_MAX)]
     for _ in range(10):
         low = int(rng.integers(0, 3 * GAIN_ONE))
-        gain_pairs.append((low, low + int(rng.integers(0, 2 * GAIN_ONE))))
+        gain_pairs.append((low, low + int(rng.integers(0, 2 * GAIN_ONE)),
+                           int(rng.integers(0, STEP_MAX + 1))))
 
     case.finish(abort_rows, gain_pairs)
     print(f"wrote {len(case.passes)} passes and {len(gain_pairs)} gain pairs to {args.out}")

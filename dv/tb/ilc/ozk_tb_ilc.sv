@@ -15,7 +15,7 @@ module ozk_tb_ilc;
   localparam int PASS_ABORT_LIMIT = 4;
   localparam int PLAY_REQUEST_LIMIT = 4;
   localparam int STREAM_TIMEOUT_CLOCKS = 257;
-  localparam int AUTO_STEP_CLOCKS = 30;
+  localparam int AUTO_STEP_CLOCKS = 32;
 
   localparam int ABORT_SEED = 11;
   localparam int TRIGGERS = 7;
@@ -510,6 +510,7 @@ module ozk_tb_ilc;
     if (fields[22] != 0) auto_passes++;
     if (fields[23] != 0) begin
       if (!immediate) @(negedge clk);
+      cfg.init_gain <= STEP_W'(fields[10]);
       pulse_gains(fields[24], fields[25]);
       immediate = 1'b1;
     end
@@ -600,8 +601,9 @@ module ozk_tb_ilc;
   int gain_checks = 0;
   int auto_latency_max = 0;
 
-  task automatic check_gains(int low, int high, int expected);
+  task automatic check_gains(int low, int high, int init_gain, int expected);
     int clocks;
+    cfg.init_gain <= STEP_W'(init_gain);
     pulse_gains(low, high);
     clocks = 1;
     while (!auto_step_valid && clocks <= AUTO_STEP_CLOCKS + 10) begin
@@ -609,7 +611,7 @@ module ozk_tb_ilc;
       clocks++;
     end
     if (!auto_step_valid) begin
-      fail($sformatf("no automatic step for Jmin %0d, Jmax %0d", low, high));
+      fail($sformatf("no automatic step for Jmin %0d, Jmax %0d, init gain %0d", low, high, init_gain));
     end else begin
       gain_checks++;
       if (clocks > auto_latency_max) auto_latency_max = clocks;
@@ -618,10 +620,11 @@ module ozk_tb_ilc;
                        AUTO_STEP_CLOCKS));
       if (int'(auto_step) != expected)
         fail($sformatf(
-             "automatic step %0d for Jmin %0d, Jmax %0d, expected %0d",
+             "automatic step %0d for Jmin %0d, Jmax %0d, init gain %0d, expected %0d",
              auto_step,
              low,
              high,
+             init_gain,
              expected
              ));
     end
@@ -630,8 +633,8 @@ module ozk_tb_ilc;
   endtask
 
   task automatic gain_tests(string dir);
-    int handle, count, code, low, high, expected, pulses;
-    int last_low, last_high, last_expected;
+    int handle, count, code, low, high, init_gain, expected, pulses;
+    int last_low, last_high, last_init_gain, last_expected;
     handle = $fopen({dir, "/gains.txt"}, "r");
     if (handle == 0) begin
       $display("FAIL ilc_unit: cannot open %s/gains.txt", dir);
@@ -639,23 +642,28 @@ module ozk_tb_ilc;
     end
     code = $fscanf(handle, "%d", count);
     for (int row = 0; row < count; row++) begin
-      code = $fscanf(handle, "%d %d %d", low, high, expected);
-      if (code != 3) begin
+      code = $fscanf(handle, "%d %d %d %d", low, high, init_gain, expected);
+      if (code != 4) begin
         $display("FAIL ilc_unit: gains.txt row %0d is short", row);
         $fatal(1);
       end
-      check_gains(low, high, expected);
+      check_gains(low, high, init_gain, expected);
       last_low = low;
       last_high = high;
+      last_init_gain = init_gain;
       last_expected = expected;
     end
     $fclose(handle);
 
-    // a second pair while the first is divided publishes the second only
+    // a second pair while the first is divided publishes the second only, with
+    // the init gain of its own clock
+    cfg.init_gain <= STEP_W'(8192);
     pulse_gains(4096, 4096);
     repeat (5) @(negedge clk);
     pulses = 0;
+    cfg.init_gain <= STEP_W'(last_init_gain);
     pulse_gains(last_low, last_high);
+    cfg.init_gain <= STEP_W'(8192);
     repeat (3 * AUTO_STEP_CLOCKS) begin
       if (auto_step_valid) begin
         pulses++;
