@@ -363,14 +363,6 @@ Weaknesses
        the check overwrite the waiting request. The sequencer starts no
        capture that soon after a failed or aborted one, because the job ends,
        and no test covers the case.
-   * - Automatic step and the init gain
-     - The automatic step ``2/(Jmin + Jmax)`` leaves out the init gain, while
-       the step bound takes the loop gain as Jmax over the init gain (ILC
-       engine description, Divergence). With an init gain g below 1.0 the
-       automatic step is 1/g times the step that would centre the loop, and
-       below ``g = Jmax / (Jmin + Jmax)`` it exceeds the bound and is halved
-       in iteration 1. ``identify_auto_step`` runs at an init gain of 0.93,
-       above that limit, and does not reach the case.
    * - Stale reject counts in the harness
      - The reject watch of the identification tasks reads ``CAP_REJECTS``
        from PHASE_CAPTURE on when its phase gate is set, which only the slip

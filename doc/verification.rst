@@ -85,8 +85,10 @@ run_ilc              ``|u|`` is clipped to the PA maximum input after every upda
                      reference and redoes the update from ``u_k``, applying both
                      checks again. A second detection aborts. ``rho`` defaults to
                      its reset value of 2.0.
-                     With automatic step, ``gamma = 2/(Jmin + Jmax)`` is set from the
-                     first measurement, before its update.
+                     With automatic step, gamma is 2 over the sum of the smallest and
+                     largest ``|y| / |u|`` of the first measurement, which are the
+                     loop gains ``Jmin / init_gain`` and ``Jmax / init_gain``, set
+                     before its update.
 gain_extremes        smallest and largest ``|y| / |u|`` where ``|yd|`` is at or above
                      the amplitude threshold
 coherent_average     mean over the repetitions
@@ -1041,8 +1043,9 @@ identify_auto_step      N = 2,048, L = 4, alignment unknown, ``AUTO_STEP`` set, 
                         (``pass_gain_extremes``). ``CH_LOOP_GAIN`` must hold each within half
                         a Q4.12 LSB plus 4.5 * 2^-16 relative for the choice of the extreme
                         sample and 2^-20 relative for the FP32 steps, and ``CH_ALIGN_STEP``
-                        must equal the model's 2/(Jmin + Jmax) within the quantization of
-                        Jmin and Jmax and of the step (Q3.13). A third job at 3/Jmax runs to
+                        must equal the model's 2 g/(Jmin + Jmax), with g the init gain read
+                        from ``ILC_INIT_GAIN``, within the quantization of Jmin and Jmax and
+                        of the step (Q3.13). A third job at 3/Jmax runs to
                         its end. With K = 1 it runs no error check, so it must end with
                         ERR_DIVERGED exactly when half the automatic step in ``CH_ALIGN_STEP``
                         is over the step bound of ``CH_LOOP_GAIN``.

@@ -16,6 +16,8 @@
     set_estimate(1, 2, 11, 1'b1);
     reg_read(REG_ILC_CTRL, control);
     if (!control[5]) fail($sformatf("ILC_CTRL reads %h, AUTO_STEP not set", control));
+    reg_read(REG_ILC_INIT_GAIN, init_gain);
+    info("init_gain", $sformatf("%0d", init_gain[15:0]));
     programmed = '{0.0, 3.0 / j_max};
     figures = "";
     foreach (programmed[n]) begin

@@ -237,6 +237,7 @@ def check_extreme(run, label, name, found, model):
 
 def score_auto_step(run):
     figures = []
+    init_gain = run.value("init_gain", int) * STEP_LSB
     for n in (0, 1):
         prefix = f"run{n}_"
         found = estimate(run, prefix)
@@ -244,19 +245,23 @@ def score_auto_step(run):
         if not run.check(found["known"] == 1, f"run {n}: KNOWN clear, no estimate to score"):
             continue
         j_min, j_max = expected_step(run, prefix, found)
-        step = adapt.optimal_step(j_min, j_max)
+
+        # the loop gains are Jmin and Jmax over the init gain
+        step = adapt.optimal_step(j_min / init_gain, j_max / init_gain)
         read_min, read_max = read_loop_gain(run, prefix)
         label = f"register {programmed:.4f}"
         figures.append(f"{label}: {check_extreme(run, label, 'Jmin', read_min, j_min)}, "
                        f"{check_extreme(run, label, 'Jmax', read_max, j_max)}")
 
         # Jmin and Jmax are Q4.12 and the step Q3.13 rounded down
-        tolerance = step * step / 2 * 2 * GAIN_EXTREME_LSB + STEP_LSB
+        tolerance = step * step / (2 * init_gain) * 2 * GAIN_EXTREME_LSB + STEP_LSB
         run.check(abs(found["step"] - step) <= tolerance,
-                  f"register {programmed:.4f}: CH_ALIGN_STEP {found['step']:.5f}, model 2/(Jmin+Jmax) "
-                  f"{step:.5f} (Jmin {j_min:.4f}, Jmax {j_max:.4f}), tolerance {tolerance:.5f}")
+                  f"register {programmed:.4f}: CH_ALIGN_STEP {found['step']:.5f}, model 2g/(Jmin+Jmax) "
+                  f"{step:.5f} (g {init_gain:.5f}, Jmin {j_min:.4f}, Jmax {j_max:.4f}), "
+                  f"tolerance {tolerance:.5f}")
         figures.append(f"register {programmed:.4f}: CH_ALIGN_STEP {found['step']:.5f} against "
-                       f"2/({j_min:.4f} + {j_max:.4f}) = {step:.5f} (tolerance {tolerance:.5f})")
+                       f"2 * {init_gain:.5f}/({j_min:.4f} + {j_max:.4f}) = {step:.5f} "
+                       f"(tolerance {tolerance:.5f})")
     complete = estimate(run, "complete_")
     figures.append(f"a complete job (code {run.value('complete_result')}) leaves CH_ALIGN_STEP "
                    f"{complete['step']:.5f}")

@@ -29,6 +29,7 @@ module ozk_tb_seq
 
   // The ILC engine takes its gains in Q3.13 and c is Q6.18, so both read 1.0.
   localparam int GAMMA_ONE = 8192;
+  localparam int INIT_GAIN = 7168;
   localparam int GAIN_ONE = 1 << 18;
 
   // VERIFY commits a reloaded set within 9 dB of the live one
@@ -385,12 +386,16 @@ module ozk_tb_seq
   string run_name;
   logic [31:0] ilc_ctrl;
 
-  // alignment starts and the step expected from the measured gain extremes
+  // alignment starts and the step 2 g / (Jmin + Jmax) expected from the
+  // measured gain extremes and the init gain written to ILC_INIT_GAIN
   localparam int AUTO_STEP_BIT = 5;
-  localparam longint STEP_NUMERATOR = 64'd1 << 26;
   localparam longint STEP_LIMIT = 65535;
+  longint init_gain;
+  longint step_numerator;
   int align_starts;
   longint expected_step;
+
+  assign step_numerator = init_gain << 13;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -402,9 +407,9 @@ module ozk_tb_seq
         if (longint'(u_dut.jmin) + longint'(u_dut.jmax) == 0) begin
           expected_step <= STEP_LIMIT;
         end else begin
-          expected_step <= STEP_NUMERATOR / (longint'(u_dut.jmin) + longint'(u_dut.jmax)) >
+          expected_step <= step_numerator / (longint'(u_dut.jmin) + longint'(u_dut.jmax)) >
               STEP_LIMIT ? STEP_LIMIT :
-              STEP_NUMERATOR / (longint'(u_dut.jmin) + longint'(u_dut.jmax));
+              step_numerator / (longint'(u_dut.jmin) + longint'(u_dut.jmax));
         end
       end
     end
@@ -1075,7 +1080,8 @@ module ozk_tb_seq
     // configuration
     write_reg(REG_IRQ_ENABLE, 32'hF);
     ilc_ctrl = 32'(iterations) | (32'(log2_l) << 8) | (32'(log2_n) << 12);
-    write_reg(REG_ILC_INIT_GAIN, 32'(GAMMA_ONE));
+    init_gain = INIT_GAIN;
+    write_reg(REG_ILC_INIT_GAIN, 32'(init_gain));
     program_alignment(1'b0);
     for (int power = 0; power < 3; power++) begin
       write_reg(chain_reg(CHAIN, CH_COEFF_MAP + 8'(4 * power)), 32'h80 | (32'(power) << 4));
