@@ -38,7 +38,7 @@ First review
    * - Automatic step taken from the pass that already used the old step
      - medium
      - Gain extremes taken during the gain estimate of the first capture
-     - ``make test-ilc_unit`` (automatic step with the register at 0 and at 3/Jmax), ``make test-identify_auto_step`` at the top level (``CH_LOOP_GAIN`` and ``CH_ALIGN_STEP`` against the model of the capture in both jobs, Jmin and Jmax within 0.00012 and the step within 0.0001)
+     - ``make test-ilc_unit`` (automatic step with the register at 0 and at 3/Jmax), ``make test-identify_auto_step`` at the top level (``CH_LOOP_GAIN`` and ``CH_ALIGN_STEP`` against the model of the capture in both jobs, Jmin and Jmax within 0.00006 and the step within 0.00004)
    * - Tracking step ignores the loop gain, so drift is never tracked with
        gavg = 2 and mu = 1
      - medium

@@ -614,7 +614,8 @@ of the plant is 66 samples.
 
 The test runs REF_CAPTURE and then IDENTIFY with ``USE_REF`` (N = 1,024,
 K = 2, L = 1) from alignment registers that hold no alignment, with
-``AUTO_STEP`` set and a search window of lags 58 to 73. It checks that exactly
+``AUTO_STEP`` set, ``ILC_INIT_GAIN`` at 0.875 and a search window of lags 58
+to 73. It checks that exactly
 one estimate was started, that ``CH_ALIGN_DELAY`` reads the plant delay with
 ``KNOWN`` set, and that ``CH_ALIGN_STEP`` equals
 ``min(65535, floor((init_gain << 13) / (Jmin + Jmax)))`` formed by the
@@ -657,23 +658,24 @@ committed set gave -49.3 dB against -32.0 dB in bypass.
 =========================================  ===========================  =========
 Run                                        Result                       Clocks
 =========================================  ===========================  =========
-IDENTIFY with estimate, N = 1,024, K = 2   committed                    29,527
-estimated delay and step                   66.0012, 8,272
-NMSE of bypass and candidate               -37.9 dB, -64.8 dB
-MONITOR through the committed set          -63.4 dB                     1,189
-TRACK, eight pooled segments               ERR_NOT_BETTER, -64.6 dB     46,376
-VERIFY of the reloaded IDENTIFY set        committed, -65.0 dB          3,485
+IDENTIFY with estimate, N = 1,024, K = 2   committed                    29,577
+estimated delay and step                   66.0002, 7,228
+NMSE of bypass and candidate               -17.2 dB, -70.0 dB
+MONITOR through the committed set          -69.5 dB                     1,191
+TRACK, eight pooled segments               ERR_NOT_BETTER, -70.8 dB     46,310
+VERIFY of the reloaded IDENTIFY set        committed, -71.1 dB          3,487
 IDENTIFY with ALIGN_FIXED, KNOWN clear     ERR_NO_ALIGNMENT
-IDENTIFY with ALIGN_FIXED                  committed                    29,441
+IDENTIFY with ALIGN_FIXED                  committed                    29,451
 ABORT during IDENTIFY                      ERR_ABORTED                  2,591
 IDENTIFY, delay on the guard lag           ERR_OUT_OF_WINDOW
-ABORT during the estimate                  ERR_ABORTED                  5,097
+ABORT during the estimate                  ERR_ABORTED                  4,109
 IDENTIFY, N = 8,192, K = 8, L = 16         ERR_CAP_REJECTS              166,737
 Small-cell IDENTIFY                        committed
 Small-cell MONITOR after IDENTIFY          -49.3 dB
 =========================================  ===========================  =========
 
-The Small-cell rows are from an earlier run. An earlier run of
+The Small-cell rows and the row at N = 8,192 are from earlier runs, the
+others from ``make test-seq_unit`` on the present tree. An earlier run of
 ``test-seq_unit`` failed. TRACK now takes longer, so every later job of the
 sequence starts at another point of the tone traffic. In that ABORT sweep
 the IDENTIFY that should reach PHASE_BASELINE estimated the delay as 65 +

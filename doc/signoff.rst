@@ -708,10 +708,11 @@ changes.
      - timed
    * - ``ilc``
      - ``ozk_ilc``
-     - 144,562
-     - +1,444.4 ps
-     - ``law_beta_r`` to ``beta_i_r``, the beta product of a gain lane
-     - 859f56d
+     - 145,432
+     - +1,462.5 ps
+     - ``sel_error_r`` of the pass to ``linear_i_r``, the linear product of
+       law lane 0
+     - f105f9c
      - timed
    * - ``corr_lane``
      - ``ozk_corr_lane``
@@ -792,7 +793,7 @@ an output port. The worst reset paths have +1,527.1 ps (``regs``, to
 ``o_pslverr``, which the reset gates), +2,031.9 ps (``observation``),
 +2,163.1 ps (``obs_slip``), +2,059.1 ps (``seq``), +2,025.9 ps
 (``bin_fit``), +2,064.4 ps (``bank_mgr``), +2,074.2 ps (``lut_gen``),
-+2,094.6 ps (``ilc``), +2,216.8 ps (``capture_mem``), +1,993.4 ps
++2,114.4 ps (``ilc``), +2,216.8 ps (``capture_mem``), +1,993.4 ps
 (``solver``), +2,261.9 ps (``corr_lane``), +2,252.8 ps (``corr_tile_shell``)
 and +2,086.5 ps (``correlator``). The Small-cell units are listed under
 Small-cell build. The paths marked as
@@ -844,7 +845,10 @@ time, with the reset paths timed. The actuator and the correlator units were
 synthesized on the RTL of commit be8c081, the observation unit on 4d2de4c,
 and the other units and the top level on b61aa18. None of these units has
 changed between its commit and b61aa18, so the figures hold for the RTL of
-b61aa18. The whole target has not been run as one command.
+b61aa18. Since then only the ILC unit has changed (the automatic step takes
+the init gain, f105f9c). It was synthesized again alone (unit table), and the
+full build has not been run on it. The whole target has not been run as one
+command.
 
 .. list-table:: Cells of the full build (``make synth-macro``)
    :header-rows: 1
@@ -1091,7 +1095,9 @@ does not change that unit.
 Every figure of this section was measured with the reset timed as described
 under Unit timing. The observation unit was synthesized on the RTL of commit
 4d2de4c, and the other units and the top level on b61aa18. None of these
-units has changed between its commit and b61aa18.
+units has changed between its commit and b61aa18. The ILC unit has changed
+since (f105f9c) and was timed again alone, and the Small-cell build has not
+been run on it.
 
 .. list-table:: Worst setup paths of the Small-cell units
    :header-rows: 1
@@ -1114,9 +1120,9 @@ units has changed between its commit and b61aa18.
      - +2,085.2 ps
      - ``o_pair`` register of the peak limiter
    * - ``ilc``
-     - +1,444.4 ps
-     - ``law_beta_r`` to ``beta_i_r``, the beta product of a gain lane
-     - +2,094.6 ps
+     - +1,462.5 ps
+     - ``sel_error_r`` of the pass to ``linear_i_r`` of law lane 0
+     - +2,114.4 ps
      - ``u_pass.u_ref_norm.flush_r``
    * - ``bin_fit``
      - +1,495.2 ps

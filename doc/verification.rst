@@ -1361,9 +1361,9 @@ delay 90 and 105 in a window of 90 to 105,   found,          both found,
                                                              ERR_OUT_OF_WINDOW and KNOWN cleared
 averaging gain on noise alone, L = 2 to 64   0.5 dB          -0.057 dB at worst (18.11 dB at L = 64)
 (``identify_noise_gain``)
-automatic step against the model's           Q4.12 and       1.00000 against 1.00007 and 1.00012
-2/(Jmin + Jmax) (``identify_auto_step``)     Q3.13 steps     against 1.00004, Jmin and Jmax at most
-                                                             0.00012 from the model
+automatic step against the model's           Q4.12 and       0.92896 against 0.92900 and 0.93201
+2 g/(Jmin + Jmax) (``identify_auto_step``)   Q3.13 steps     against 0.93200 at g = 0.93225, Jmin
+                                                             and Jmax at most 0.00006 from the model
 closed-loop NMSE, alignment estimated,       -40 dB          -56.6 dB at the plant's delay of 0.0859
 40 dB ORx SNR, L = 8                                         samples, ACLR -66.8 dB (-32.4 dB at
 (``identify_align_loop40``)                                 zero fraction)
@@ -1371,10 +1371,10 @@ closed-loop NMSE, alignment estimated,       +3 dB           -54.3 dB, 2.3 dB wo
 20 dB ORx SNR, L = 64, against 40 dB                         run, ACLR -63.2 dB (-32.4 dB at zero
 (``identify_align_loop20``)                                 fraction)
 closed-loop NMSE, peak at full scale         -40 dB          -45.8 dB at the plant's delay of 0.0931
-(``identify_peak_full``)                                    samples, ACLR -51.4 dB (-31.7 dB at zero
+(``identify_peak_full``)                                    samples, ACLR -51.3 dB (-31.7 dB at zero
                                                             fraction)
-closed-loop NMSE, peak 20 dB below full      -40 dB          -59.2 dB at the plant's delay of 0.0772
-scale (``identify_peak_backoff``)                            samples, ACLR -71.3 dB
+closed-loop NMSE, peak 20 dB below full      -40 dB          -58.5 dB at the plant's delay of 0.0772
+scale (``identify_peak_backoff``)                            samples, ACLR -71.2 dB
 correlator saturation count, both peak       0               0 with the peak at full scale
 tests
 steps 1.9 and 2.5 times 1/Jmax               model's         none; one rerun in iteration 4, as the

@@ -91,7 +91,7 @@ identification tests.
 | actuator NMSE against a double-precision model of the same LUTs | -60 dB or better | -64.2 dB (unit), -60.8 dB (top level after identification), -78.9 dB (Small-cell) | `test-actuator_nmse`, `test-identify_bitexact`, `test-small_identify` |
 | forward latency | at most 32 clocks | 28 clocks in every chain and mode of both builds | `test-actuator_bitexact`, `test-top_bypass`, `test-small_swaps` |
 | closed-loop NMSE at 40 dB ORx SNR (K = 6, L = 8), alignment programmed | -40 dB or better | -57.7 dB linear law, -57.7 dB gain law, -67.9 dB Small-cell | `test-identify_linear`, `test-identify_gain`, `test-small_identify` |
-| closed-loop NMSE at 40 dB ORx SNR, alignment estimated, scored at the plant's true delay | -40 dB or better | -56.6 dB (-45.8 dB with the peak at full scale, -59.2 dB with the peak 20 dB below it) | `test-identify_align_loop40`, `test-identify_peak_full`, `test-identify_peak_backoff` |
+| closed-loop NMSE at 40 dB ORx SNR, alignment estimated, scored at the plant's true delay | -40 dB or better | -56.6 dB (-45.8 dB with the peak at full scale, -58.5 dB with the peak 20 dB below it) | `test-identify_align_loop40`, `test-identify_peak_full`, `test-identify_peak_backoff` |
 | closed-loop NMSE at 20 dB ORx SNR, L = 64, alignment estimated, both builds | at most 3 dB worse than the same job at 40 dB without averaging (L = 1) | Macro -54.3 dB, 2.3 dB worse than a 40 dB run with L = 8 (a stricter comparison). Small-cell build not measured | `test-identify_align_loop20` |
 | identification of one chain, N = 8,192, K = 8, L = 16, alignment estimated | at most 800,000 clocks | 736,118 clocks | `test-identify_clocks` |
 | averaging gain on noise only, L = 1 to 64 | 10 log10(L) within 0.5 dB | worst deviation 0.057 dB, 18.11 dB at L = 64 | `test-identify_noise_gain` |
@@ -100,8 +100,8 @@ identification tests.
 | solver and LUT generator | at most 35,000 clocks | 16,043 clocks worst | `test-solver_unit` |
 | one actuator at 307.2 MHz, ASAP7 slow corner | no negative slack | +1,628.9 ps, 892,819 cells after synthesis, reset paths timed (+2,084.3 ps worst) | `synth` |
 | every other unit at 307.2 MHz, ASAP7 slow corner | no negative slack | +877.1 ps worst (register block), every unit with its reset paths timed, on a commit since which its RTL has not changed (doc/signoff.rst, Unit timing); observation unit +1,069.6 ps | `synth SYNTH_DESIGN=<unit>` |
-| Small-cell build at 307.2 MHz, ASAP7 slow corner | no negative slack | +889.9 ps after synthesis with the reset paths timed (observation unit), top level +1,207.9 ps against the unit models, hold +35.9 ps, 1,338,639 cells, 46 RAM macros, on the present RTL | `synth-small` (its steps run one at a time) |
-| full Macro build at 307.2 MHz, ASAP7 slow corner | no negative slack | +818.8 ps after synthesis, timed hierarchically against unit models with the reset paths timed, hold +32.7 ps, 5,664,806 cells, 51 RAM macros, on the present RTL | `synth-macro` (its steps run one at a time) |
+| Small-cell build at 307.2 MHz, ASAP7 slow corner | no negative slack | +889.9 ps after synthesis with the reset paths timed (observation unit), top level +1,207.9 ps against the unit models, hold +35.9 ps, 1,338,639 cells, 46 RAM macros, on the RTL before the last ILC change (ILC unit timed again since, +1,462.5 ps) | `synth-small` (its steps run one at a time) |
+| full Macro build at 307.2 MHz, ASAP7 slow corner | no negative slack | +818.8 ps after synthesis, timed hierarchically against unit models with the reset paths timed, hold +32.7 ps, 5,664,806 cells, 51 RAM macros, on the RTL before the last ILC change (ILC unit timed again since, +1,462.5 ps) | `synth-macro` (its steps run one at a time) |
 | line and branch coverage of the RTL, per build | 90 % of lines and of branches | Macro 97.4 % and 97.1 %, Small-cell 96.6 % and 97.0 %, on the full suite (the observation unit testbench is built without coverage, doc/known_issues.rst) | `coverage` |
 | cover points of the test plan | every point hit | Macro 84 of 85 and Small-cell 78 of 82 on the same runs, the rest listed as known misses | `coverage` |
 | LUT generator laid out at 307.2 MHz, ASAP7 slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | not finished: stopped in detailed routing on a loaded machine; after global routing +1,571.1 ps setup at WC, +18.0 ps hold at BC, reset paths timed | `pnr SYNTH_DESIGN=lut_gen` |
