@@ -175,8 +175,8 @@ reset loading of 1e-6:
 =========================  ===========  ============  ============
 Test                       ``s_j``      Loading 1e-5  Loading 1e-6
 =========================  ===========  ============  ============
-``identify_peak_full``     0            1.85e5        8.82e5
-``identify_peak_backoff``  3 to 16      2.45e5        1.24e6
+``identify_peak_full``     0            1.85e5        8.87e5
+``identify_peak_backoff``  3 to 16      2.46e5        1.24e6
 ``identify_linear``        0 to 4       2.74e5        1.41e6
 ``identify_clocks``        0 to 3       3.73e5        2.00e6
 ``track_drift``, 7 solves  0 to 4       2.74e5        1.41e6
@@ -243,7 +243,7 @@ solver-stores``, compare as follows with the reset limit of 64:
 Test                       ``||theta||^2``     ``||w||^2``
 =========================  ==================  ==============
 ``identify_peak_full``     1.09                1.09
-``identify_peak_backoff``  1.46e4              0.0128
+``identify_peak_backoff``  2.87e4              0.0127
 ``identify_linear``        2.36                0.989
 ``identify_clocks``        1.85                0.824
 ``track_drift``, 7 solves  2.40 to 4.47        0.990 to 1.14
