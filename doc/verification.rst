@@ -85,8 +85,10 @@ run_ilc              ``|u|`` is clipped to the PA maximum input after every upda
                      reference and redoes the update from ``u_k``, applying both
                      checks again. A second detection aborts. ``rho`` defaults to
                      its reset value of 2.0.
-                     With automatic step, ``gamma = 2/(Jmin + Jmax)`` is set from the
-                     first measurement, before its update.
+                     With automatic step, gamma is 2 over the sum of the smallest and
+                     largest ``|y| / |u|`` of the first measurement, which are the
+                     loop gains ``Jmin / init_gain`` and ``Jmax / init_gain``, set
+                     before its update.
 gain_extremes        smallest and largest ``|y| / |u|`` where ``|yd|`` is at or above
                      the amplitude threshold
 coherent_average     mean over the repetitions
@@ -1041,8 +1043,9 @@ identify_auto_step      N = 2,048, L = 4, alignment unknown, ``AUTO_STEP`` set, 
                         (``pass_gain_extremes``). ``CH_LOOP_GAIN`` must hold each within half
                         a Q4.12 LSB plus 4.5 * 2^-16 relative for the choice of the extreme
                         sample and 2^-20 relative for the FP32 steps, and ``CH_ALIGN_STEP``
-                        must equal the model's 2/(Jmin + Jmax) within the quantization of
-                        Jmin and Jmax and of the step (Q3.13). A third job at 3/Jmax runs to
+                        must equal the model's 2 g/(Jmin + Jmax), with g the init gain read
+                        from ``ILC_INIT_GAIN``, within the quantization of Jmin and Jmax and
+                        of the step (Q3.13). A third job at 3/Jmax runs to
                         its end. With K = 1 it runs no error check, so it must end with
                         ERR_DIVERGED exactly when half the automatic step in ``CH_ALIGN_STEP``
                         is over the step bound of ``CH_LOOP_GAIN``.
@@ -1358,9 +1361,9 @@ delay 90 and 105 in a window of 90 to 105,   found,          both found,
                                                              ERR_OUT_OF_WINDOW and KNOWN cleared
 averaging gain on noise alone, L = 2 to 64   0.5 dB          -0.057 dB at worst (18.11 dB at L = 64)
 (``identify_noise_gain``)
-automatic step against the model's           Q4.12 and       1.00000 against 1.00007 and 1.00012
-2/(Jmin + Jmax) (``identify_auto_step``)     Q3.13 steps     against 1.00004, Jmin and Jmax at most
-                                                             0.00012 from the model
+automatic step against the model's           Q4.12 and       0.92896 against 0.92900 and 0.93201
+2 g/(Jmin + Jmax) (``identify_auto_step``)   Q3.13 steps     against 0.93200 at g = 0.93225, Jmin
+                                                             and Jmax at most 0.00006 from the model
 closed-loop NMSE, alignment estimated,       -40 dB          -56.6 dB at the plant's delay of 0.0859
 40 dB ORx SNR, L = 8                                         samples, ACLR -66.8 dB (-32.4 dB at
 (``identify_align_loop40``)                                 zero fraction)
@@ -1368,10 +1371,10 @@ closed-loop NMSE, alignment estimated,       +3 dB           -54.3 dB, 2.3 dB wo
 20 dB ORx SNR, L = 64, against 40 dB                         run, ACLR -63.2 dB (-32.4 dB at zero
 (``identify_align_loop20``)                                 fraction)
 closed-loop NMSE, peak at full scale         -40 dB          -45.8 dB at the plant's delay of 0.0931
-(``identify_peak_full``)                                    samples, ACLR -51.4 dB (-31.7 dB at zero
+(``identify_peak_full``)                                    samples, ACLR -51.3 dB (-31.7 dB at zero
                                                             fraction)
-closed-loop NMSE, peak 20 dB below full      -40 dB          -59.2 dB at the plant's delay of 0.0772
-scale (``identify_peak_backoff``)                            samples, ACLR -71.3 dB
+closed-loop NMSE, peak 20 dB below full      -40 dB          -58.5 dB at the plant's delay of 0.0772
+scale (``identify_peak_backoff``)                            samples, ACLR -71.2 dB
 correlator saturation count, both peak       0               0 with the peak at full scale
 tests
 steps 1.9 and 2.5 times 1/Jmax               model's         none; one rerun in iteration 4, as the
