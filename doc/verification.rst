@@ -1647,6 +1647,32 @@ after which the error settles near -54 dB. ``identify_diverge_slow`` runs the sa
 the Macro build with the PA with memory, the 1,024-sample NR signal of the
 identification tests, a loop delay of 94.3 samples and 2.5/Jmax.
 
+``small_auto_gain`` and ``identify_auto_gain`` check the automatic step at
+init gains below 1.0. Chain 0 carries the tones of ``small_diverge_slow``. On
+the Small-cell build the PA is the memoryless one of that test and the loop
+delay is 83.11 samples. On the Macro build the PA has the one-sample memory
+term ``x(n-1) (b0 + b1 |x(n-1)|^2)`` added, with ``b0 = 0.07 - 0.025j`` and
+``b1 = -0.03 + 0.01j``, and the loop delay is 97.37 samples. The ORx SNR is
+60 dB in both. Four IDENTIFY jobs run with ``ILC_INIT_GAIN`` at 0x2000,
+0x1000, 0x0C00 and 0x0800 (1.0, 0.5, 0.375 and 0.25), each with K = 6, L = 4,
+N = 1,024, the linear law, ``AUTO_STEP`` set, ``ALIGN_FIXED`` clear and
+``MARGIN`` at 0. The other ILC and capture settings keep their reset values,
+and the Macro build sets the solver loading and norm limit of the
+identification tests. ``CH_ALIGN_STEP`` is cleared before each job and
+``CH_CTRL`` after it, so every job starts from bypass.
+
+After each job the testbench reads ``ILC_INIT_GAIN`` (g) and ``CH_LOOP_GAIN``
+and forms ``min(65535, floor((g << 13) / (Jmin + Jmax)))`` from the words.
+``CH_ALIGN_STEP`` must equal it and meet the step bound
+``step * JMAX <= g << 13``. No update pass may be rerun, counted as in
+``identify_diverge``, and no ERR_DIVERGED may be logged. With ``MARGIN`` at 0
+the decision commits every candidate, and a bypass live set puts no floor on
+the verified peak, so each job must end with ERR_NONE and JOB_DONE. Both
+tests pass on their own PASS line. A step of 2/(Jmin + Jmax), which leaves
+out the init gain, fails them. It lies over the bound at 0.5 and 0.375 and is
+halved in iteration 1, and at 0.25 its half is over the bound as well, which
+ends that job with ERR_DIVERGED.
+
 ``small_abort`` sends ABORT to a second IDENTIFY after 80 slope writes of its
 fit. The bin fitter must see the abort after more than 64 and fewer than 128
 slope writes, that is while it inverts the segments. The job must end with
@@ -1680,6 +1706,16 @@ Target                                Result
 ``make test-identify_diverge_slow``   2.5/Jmax (Jmax 1.1597) halved by the bound in iteration 1 (one
                                       update rerun), then -29.6, -51.7, -65.2, -66.6, -66.3 and
                                       -66.8 dB at the PA output, code 0
+``make test-small_auto_gain``         step equal to the formed value at all four init gains (0x1FFC,
+                                      0x0FDF, 0x0BFA, 0x080C), Jmin 0.927 to 0.971, Jmax 1.041 to
+                                      1.067, gamma * Jmax / g 1.037 to 1.067, no update rerun (630 to
+                                      657 clocks a pass), code 0 in all four, candidate NMSE -50.8 to
+                                      -39.2 dB, 149,600 clocks of the 250,000 allowed
+``make test-identify_auto_gain``      step equal to the formed value at all four init gains (0x1F9B,
+                                      0x1010, 0x0C07, 0x0809), Jmin 0.877 to 0.893, Jmax 1.114 to
+                                      1.132, gamma * Jmax / g 1.118 to 1.119, no update rerun (630 to
+                                      657 clocks a pass), code 0 in all four, candidate NMSE -55.3 to
+                                      -52.0 dB, 192,600 clocks of the 300,000 allowed
 ====================================  ===================================================================
 
 Design-review tests

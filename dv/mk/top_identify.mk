@@ -24,7 +24,7 @@ test-identify_$(1): $(TOP_TB_MACRO) $(IDENTIFY_INPUTS)
 endef
 
 $(eval $(call identify_rule,abort,2000000))
-$(eval $(call identify_rule,auto_gain,1000000))
+$(eval $(call identify_rule,auto_gain,300000))
 test-identify_auto_gain: $(IDENTIFY_CASES)/diverge_tones_1024.hex $(IDENTIFY_CASES)/diverge_tones.txt
 $(eval $(call identify_rule,average,600000))
 $(eval $(call identify_rule,bitexact,400000))

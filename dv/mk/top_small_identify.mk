@@ -43,7 +43,7 @@ test-$(1): $(TOP_TB_SMALL) $(IDENTIFY_INPUTS)
 endef
 
 $(eval $(call small_plain_rule,small_abort_phases,6000000))
-$(eval $(call small_plain_rule,small_auto_gain,1000000))
+$(eval $(call small_plain_rule,small_auto_gain,250000))
 test-small_auto_gain: $(IDENTIFY_CASES)/diverge_tones_1024.hex $(IDENTIFY_CASES)/diverge_tones.txt
 $(eval $(call small_plain_rule,small_corners,2500000))
 $(eval $(call small_plain_rule,small_realign,800000))
