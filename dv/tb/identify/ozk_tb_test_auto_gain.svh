@@ -152,6 +152,9 @@
         fail($sformatf("%s: step 0x%04h times Jmax 0x%04h exceeds the bound (init gain << 13)", where, step, jmax));
       end
       if (reruns != 0) fail($sformatf("%s: %0d update passes rerun, first in iteration %0d", where, reruns, first_rerun));
+      for (int k = 1; k <= AUTO_GAIN_ITERATIONS; k++) begin
+        if (update_clocks[k] == 0) fail($sformatf("%s: no update pass seen in iteration %0d", where, k));
+      end
       if (result != ERR_NONE) fail($sformatf("%s: IDENTIFY ended with code %0d", where, result));
       if (log_has(ERR_DIVERGED)) fail($sformatf("%s: ERR_DIVERGED logged", where));
       if (!last_irq_status[IRQ_JOB_DONE]) fail($sformatf("%s: no JOB_DONE interrupt", where));
