@@ -1664,14 +1664,14 @@ identification tests. ``CH_ALIGN_STEP`` is cleared before each job and
 After each job the testbench reads ``ILC_INIT_GAIN`` (g) and ``CH_LOOP_GAIN``
 and forms ``min(65535, floor((g << 13) / (Jmin + Jmax)))`` from the words.
 ``CH_ALIGN_STEP`` must equal it and meet the step bound
-``step * JMAX <= g << 13``. No update pass may be rerun, counted as in
-``identify_diverge``, and no ERR_DIVERGED may be logged. With ``MARGIN`` at 0
-the decision commits every candidate, and a bypass live set puts no floor on
-the verified peak, so each job must end with ERR_NONE and JOB_DONE. Both
-tests pass on their own PASS line. A step of 2/(Jmin + Jmax), which leaves
-out the init gain, fails them. It lies over the bound at 0.5 and 0.375 and is
-halved in iteration 1, and at 0.25 its half is over the bound as well, which
-ends that job with ERR_DIVERGED.
+``step * JMAX <= g << 13``. Every iteration must show its update pass, none
+may be rerun, counted as in ``identify_diverge``, and no ERR_DIVERGED may be
+logged. With ``MARGIN`` at 0 the decision commits every candidate, and a
+bypass live set puts no floor on the verified peak, so each job must end with
+ERR_NONE and JOB_DONE. Both tests pass on their own PASS line. A step of
+2/(Jmin + Jmax), which leaves out the init gain, fails them. It lies over the
+bound at 0.5 and 0.375 and is halved in iteration 1, and at 0.25 its half is
+over the bound as well, which ends that job with ERR_DIVERGED.
 
 ``small_abort`` sends ABORT to a second IDENTIFY after 80 slope writes of its
 fit. The bin fitter must see the abort after more than 64 and fewer than 128
