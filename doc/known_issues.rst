@@ -385,6 +385,17 @@ Weaknesses
        ``identify_step_bound`` the error of 2.5/Jmax grows by 2.7 dB from
        iteration 2 to 3, 0.3 dB short of rho = 2.0, so the detection in
        iteration 4 that the test expects rests on that margin.
+   * - Gains behind the init-gain tests
+     - ``identify_auto_gain`` and ``small_auto_gain`` form the expected step
+       from the ``CH_LOOP_GAIN`` words that the design reports, so a fault
+       that gave the register and the divider the same wrong Jmin and Jmax
+       would pass them. Only ``identify_auto_step`` compares the gains with
+       the model. A rough model of the Macro case with an integer alignment,
+       no fraction and no noise gave Jmin 0.81 and Jmax 1.39, against 0.88
+       and 1.13 read from the design. The fractional alignment that the
+       model left out may account for the gap, which was not looked into
+       further. At an init gain of 1.0 the tests cannot tell a step that
+       leaves out the init gain from the right one.
    * - Wall-clock guards seen as kills
      - ``scripts/mutants.py`` counts a run stopped by the ``timeout`` guard
        of a make target as a time-out only when make reports exit status
