@@ -69,9 +69,17 @@ Checks that fail or do not run
    * - ``make coverage``
      - On the last full ``make test`` before landing, the Macro build reached
        97.4 % of its lines, 97.1 % of its branches and 84 of 85 cover points,
-       and the Small-cell build 96.6 %, 97.0 % and 78 of 82. The missed
+       and the Small-cell build 96.8 %, 97.0 % and 78 of 82. The missed
        points are listed in ``dv/coverage/known_misses.txt`` and in the next
        entries.
+   * - CI time
+     - The last full ``.ci/run``, in a fresh clone on 8 cores with no other
+       runs on the machine, took 32.6 minutes, above the half-hour aim of
+       the specification. Its ``make test`` step took 1,631 s for 118 tests,
+       against 1,446 s for 116 tests in the run before, which shared its
+       machine with synthesis runs. The two tests added between them
+       simulate for about 30 s. Where the rest of the difference comes from
+       was not analysed.
    * - Observation testbench without coverage
      - The observation unit testbench (``observation_unit``,
        ``observation_budget``, ``observation_align``) is built without

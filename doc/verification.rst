@@ -2148,21 +2148,22 @@ Target                               Guard (s)   Processor (s)   Wall (s)
 ``test-lut_gen_unit`` (2 runs)       300, 300    0.0, 0.0        0.2, 0.1
 ===================================  ==========  ==============  ==============
 
-The last full ``.ci/run``, in a fresh clone of 9a3c61c on 8 cores, took
-29 minutes, while synthesis runs shared the machine for part of it.
+The last full ``.ci/run``, in a fresh clone of b6dc21d on 8 cores with no
+other runs on the machine, took 32.6 minutes (1,955 s), above the half-hour
+aim (see the known issues).
 
 ==========================  ==================================================
 CI step                     Run time
 ==========================  ==================================================
-``make lint``               14 s, with the Verible format check of every RTL
+``make lint``               11 s, with the Verible format check of every RTL
                             file
-``make test``               1,446 s for 116 tests on 4 jobs, with coverage and
+``make test``               1,631 s for 118 tests on 4 jobs, with coverage and
                             cold harness builds
-``make elab``               39 s
+``make elab``               29 s
 ``make coverage``           5 s on the data of that run
-``make formal``             85 s for its 8 proofs, in the background beside
+``make formal``             72 s for its 8 proofs, in the background beside
                             ``make test``. Each proof is limited to 600 s.
-``make mutants``            283 s for the 30 rows. Mutant runs are built
+``make mutants``            315 s for the 30 rows. Mutant runs are built
                             without coverage.
 ==========================  ==================================================
 
