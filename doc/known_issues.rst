@@ -399,8 +399,8 @@ Weaknesses
        that gave the register and the divider the same wrong Jmin and Jmax
        would pass them. Only ``identify_auto_step`` compares the gains with
        the model. A rough model of the Macro case with an integer alignment,
-       no fraction and no noise gave Jmin 0.81 and Jmax 1.39, against 0.88
-       and 1.13 read from the design. The fractional alignment that the
+       no fraction and no noise gave Jmin 0.81 and Jmax 1.39, against about
+       0.88 and 1.13 read from the design. The fractional alignment that the
        model left out may account for the gap, which was not looked into
        further. At an init gain of 1.0 the tests cannot tell a step that
        leaves out the init gain from the right one.

@@ -1707,15 +1707,15 @@ Target                                Result
                                       update rerun), then -29.6, -51.7, -65.2, -66.6, -66.3 and
                                       -66.8 dB at the PA output, code 0
 ``make test-small_auto_gain``         step equal to the formed value at all four init gains (0x1FFC,
-                                      0x0FDF, 0x0BFA, 0x080C), Jmin 0.927 to 0.971, Jmax 1.041 to
-                                      1.067, gamma * Jmax / g 1.037 to 1.067, no update rerun (630 to
+                                      0x0FDA, 0x0BF3, 0x07F5), Jmin 0.929 to 0.973, Jmax 1.041 to
+                                      1.082, gamma * Jmax / g 1.036 to 1.076, no update rerun (630 to
                                       657 clocks a pass), code 0 in all four, candidate NMSE -50.8 to
-                                      -39.2 dB, 149,600 clocks of the 250,000 allowed
+                                      -39.3 dB, about 149,600 clocks of the 250,000 allowed
 ``make test-identify_auto_gain``      step equal to the formed value at all four init gains (0x1F9B,
-                                      0x1010, 0x0C07, 0x0809), Jmin 0.877 to 0.893, Jmax 1.114 to
-                                      1.132, gamma * Jmax / g 1.118 to 1.119, no update rerun (630 to
+                                      0x100D, 0x0C18, 0x07F9), Jmin 0.872 to 0.893, Jmax 1.112 to
+                                      1.132, gamma * Jmax / g 1.110 to 1.120, no update rerun (630 to
                                       657 clocks a pass), code 0 in all four, candidate NMSE -55.3 to
-                                      -52.0 dB, 192,600 clocks of the 300,000 allowed
+                                      -50.2 dB, about 192,900 clocks of the 300,000 allowed
 ====================================  ===================================================================
 
 Design-review tests

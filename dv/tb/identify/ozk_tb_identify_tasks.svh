@@ -622,6 +622,25 @@
     reg_read(chain_reg(chain, CH_STATUS), status);
   endtask
 
+  // polls until both selections show live with nothing armed, draining or held
+  task automatic settle_chain(input sel_e live, input int limit, input string where);
+    logic [31:0] status;
+    int waited;
+    waited = 0;
+    forever begin
+      chain_status(status);
+      if (sel_e'(status[1:0]) == live && sel_e'(status[3:2]) == live && !status[15] && !status[16] &&
+          !status[19] && status[13:12] == TRIAL_IDLE)
+        break;
+      if (waited >= limit) begin
+        fail($sformatf("%s: not settled on selection %0d, CH_STATUS %h", where, live, status));
+        break;
+      end
+      repeat (16) @(posedge clk);
+      waited += 16;
+    end
+  endtask
+
   // status after a job: traffic, no trial, no job owning the chain
   task automatic expect_idle_chain(input sel_e live, input string where);
     logic [31:0] status;

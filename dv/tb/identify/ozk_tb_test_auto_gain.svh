@@ -23,23 +23,6 @@
     return quotient > 65535 ? 65535 : quotient;
   endfunction
 
-  task automatic settle_bypass(input string where);
-    logic [31:0] status;
-    int waited;
-    waited = 0;
-    forever begin
-      chain_status(status);
-      if (sel_e'(status[1:0]) == SEL_BYPASS && sel_e'(status[3:2]) == SEL_BYPASS && !status[15]) break;
-      if (waited >= AUTO_GAIN_SETTLE_LIMIT) begin
-        fail($sformatf("%s: chain not in bypass %0d clocks after CH_CTRL = 0, CH_STATUS %h", where, waited,
-                       status));
-        break;
-      end
-      repeat (16) @(posedge clk);
-      waited += 16;
-    end
-  endtask
-
   task automatic test_auto_gain();
     real poly_re[4];
     real poly_im[4];
@@ -106,7 +89,7 @@
       reg_write(REG_ILC_INIT_GAIN, 32'(AUTO_GAIN_INIT[n]));
       reg_write(chain_reg(chain, CH_ALIGN_STEP), 32'h0);
       run_traffic(samples, {prefix, "bypass"});
-      settle_bypass(where);
+      settle_chain(SEL_BYPASS, AUTO_GAIN_SETTLE_LIMIT, where);
       read_log();
       clear_hooks();
       start_job(JOB_IDENTIFY, chain);
@@ -162,7 +145,7 @@
                                     init_gain, jmin, jmax, step, loop_ratio, reruns, result)};
 
       reg_write(chain_reg(chain, CH_CTRL), 32'h0);
-      settle_bypass(where);
+      settle_chain(SEL_BYPASS, AUTO_GAIN_SETTLE_LIMIT, where);
     end
     finish({"init gain", figures}, 1'b0);
   endtask

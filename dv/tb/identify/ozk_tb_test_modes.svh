@@ -114,21 +114,7 @@
 
   // waits until the chain settles on the given selection
   task automatic settle_on(input sel_e live, input string where);
-    logic [31:0] status;
-    int waited;
-    waited = 0;
-    forever begin
-      chain_status(status);
-      if (sel_e'(status[1:0]) == live && sel_e'(status[3:2]) == live && !status[15] && !status[16] &&
-          !status[19] && status[13:12] == TRIAL_IDLE)
-        break;
-      if (waited >= MODES_SETTLE_LIMIT) begin
-        fail($sformatf("%s: not settled on selection %0d, CH_STATUS %h", where, live, status));
-        break;
-      end
-      repeat (16) @(posedge clk);
-      waited += 16;
-    end
+    settle_chain(live, MODES_SETTLE_LIMIT, where);
     modes_event({"settled_", where});
   endtask
 
