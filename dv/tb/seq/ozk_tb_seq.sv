@@ -389,13 +389,10 @@ module ozk_tb_seq
   // alignment starts and the step 2 g / (Jmin + Jmax) expected from the
   // measured gain extremes and the init gain written to ILC_INIT_GAIN
   localparam int AUTO_STEP_BIT = 5;
+  localparam longint STEP_NUMERATOR = longint'(INIT_GAIN) << 13;
   localparam longint STEP_LIMIT = 65535;
-  longint init_gain;
-  longint step_numerator;
   int align_starts;
   longint expected_step;
-
-  assign step_numerator = init_gain << 13;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -407,9 +404,9 @@ module ozk_tb_seq
         if (longint'(u_dut.jmin) + longint'(u_dut.jmax) == 0) begin
           expected_step <= STEP_LIMIT;
         end else begin
-          expected_step <= step_numerator / (longint'(u_dut.jmin) + longint'(u_dut.jmax)) >
+          expected_step <= STEP_NUMERATOR / (longint'(u_dut.jmin) + longint'(u_dut.jmax)) >
               STEP_LIMIT ? STEP_LIMIT :
-              step_numerator / (longint'(u_dut.jmin) + longint'(u_dut.jmax));
+              STEP_NUMERATOR / (longint'(u_dut.jmin) + longint'(u_dut.jmax));
         end
       end
     end
@@ -1080,8 +1077,7 @@ module ozk_tb_seq
     // configuration
     write_reg(REG_IRQ_ENABLE, 32'hF);
     ilc_ctrl = 32'(iterations) | (32'(log2_l) << 8) | (32'(log2_n) << 12);
-    init_gain = INIT_GAIN;
-    write_reg(REG_ILC_INIT_GAIN, 32'(init_gain));
+    write_reg(REG_ILC_INIT_GAIN, 32'(INIT_GAIN));
     program_alignment(1'b0);
     for (int power = 0; power < 3; power++) begin
       write_reg(chain_reg(CHAIN, CH_COEFF_MAP + 8'(4 * power)), 32'h80 | (32'(power) << 4));
