@@ -236,8 +236,8 @@ mutants:
 clean:
 	rm -rf $(BUILD)
 
-# equivalence proofs of surviving mutants, outside CI (each takes minutes)
+# equivalence proofs of the proved mutants, each with its control fault
 mutants-eqy:
 	@for listing in dv/mutants/eqy/*.files; do \
-	  $(PYTHON) scripts/mutants.py prove --id $$(basename $$listing .files) --build $(INFRA)/mutants || exit 1; \
+	  $(PYTHON) scripts/mutants.py prove --id $$(basename $$listing .files) --build $(INFRA)/mutants --jobs $(JOBS) || exit 1; \
 	done

@@ -577,10 +577,18 @@ def run(args):
         number = locate(row)
         if number is None:
             row["status"] = "gone"
-            problems.append(f"{row['id']}: line '{row['old']}' is gone from {row['file']}, remove the row")
+            problems.append(f"{row['id']}: line '{row['old']}' is gone from {row['file']}, put its fault on "
+                            "the line that now does its job, or remove the row if the job is gone")
         else:
             row["line"] = number
     live = [row for row in selected if row["status"] != "gone"]
+    proofs = [row for row in live if row["waiver"].startswith(EQUIVALENT)]
+    os.makedirs(args.build, exist_ok=True)
+    proved = set()
+    for row in proofs:
+        if recorded_proof(row, os.path.abspath(args.build)):
+            print(f"{row['id']} eqy: proved by make mutants-eqy on the same sources", flush=True)
+            proved.add(row["id"])
 
     files = repository_files()
     os.makedirs(args.build, exist_ok=True)
@@ -624,12 +632,19 @@ def run(args):
     tests = sorted({row["test"] for row in live},
                    key=lambda test: min(order.index(row["unit"]) for row in live if row["test"] == test))
     limits = {}
+    checks = {pool.submit(prove_row, row, os.path.abspath(args.build), 2, False): row
+              for row in proofs if row["id"] not in proved}
     baselines = {pool.submit(baseline, test) for test in tests}
-    pending = set(baselines)
+    pending = set(checks) | baselines
     while pending:
         done, pending = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
         for future in done:
             result = future.result()
+            if future in checks:
+                problems += result
+                if not result:
+                    proved.add(checks[future]["id"])
+                continue
             if future in baselines:
                 test, code, elapsed, cpu = result
                 print(f"baseline {test}: exit {code} ({elapsed:.0f} s, {cpu:.0f} s CPU)", flush=True)
@@ -643,7 +658,9 @@ def run(args):
             row["status"] = status
             print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']} {row['class']} "
                   f"{row['test']}: {status} ({elapsed:.0f} s, {cpu:.0f} s CPU)", flush=True)
-            if status == "survived" and row["waiver"]:
+            if status == "survived" and row["waiver"].startswith(EQUIVALENT):
+                print(f"    {row['waiver']}")
+            elif status == "survived" and row["waiver"]:
                 print(f"    waived: {row['waiver']}")
             elif status == "survived":
                 problems.append(f"{row['id']} survived {row['test']}: add a test or prove it equivalent")
@@ -657,51 +674,146 @@ def run(args):
 
     counts = {name: sum(row["status"] == name for row in selected)
               for name in ("killed", "survived", "no-build", "time-out", "gone")}
+    survivors = [row for row in selected if row["status"] == "survived"]
+    equivalent = sum(row["id"] in proved for row in survivors)
+    waived = sum(bool(row["waiver"]) and not row["waiver"].startswith(EQUIVALENT) for row in survivors)
     print(f"mutants of {' '.join(joined)}: {len(selected)} rows, " +
-          ", ".join(f"{value} {name}" for name, value in counts.items()))
+          ", ".join(f"{value} {name}" for name, value in counts.items()) +
+          f"; of the survivors {equivalent} proved equivalent by eqy, {waived} waived, "
+          f"{len(survivors) - equivalent - waived} unexplained")
     for problem in problems:
         print(f"mutants: {problem}")
     if problems:
         sys.exit(1)
 
 
-# equivalence of a surviving mutant, outside CI
+# equivalence of a surviving mutant
+
+def eqy_design(sources, top, replaced, replacement):
+    libraries = sorted(glob.glob(os.path.join(os.environ.get("FLOW_HOME", "/opt/orfs/flow"),
+                                              "platforms/asap7/lib/NLDM/fakeram7_*.lib")))
+    if not libraries:
+        fail("no fakeram7 Liberty files for the RAM macros")
+    files = [replacement if path == replaced else os.path.abspath(path) for path in sources]
+    return (f"read_liberty -lib {' '.join(libraries)}\n"
+            f"read_slang -D SYNTHESIS {' '.join(files)} --top {top}\nprep -top {top}\n")
+
+
+def run_eqy(row, number, new, name, folder, jobs):
+    """Proves the file of row with line number replaced by new against the design; returns the eqy verdict."""
+    listing = os.path.join(EQY_FOLDER, f"{row['id']}.files")
+    if not os.path.exists(listing):
+        fail(f"{listing} is missing")
+    sources = open(listing).read().split()
+    if row["file"] not in sources:
+        fail(f"{listing} does not list {row['file']}")
+    extra_path = os.path.join(EQY_FOLDER, f"{row['id']}.eqy")
+    extra = open(extra_path).read() if os.path.exists(extra_path) else ""
+    strategy = "" if re.search(r"^\[strategy\b", extra, re.MULTILINE) else \
+        "[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n"
+
+    work = os.path.join(folder, name)
+    if os.path.exists(work):
+        shutil.rmtree(work)
+    os.makedirs(work)
+    gate_file = os.path.join(work, os.path.basename(row["file"]))
+    write_mutated(row["file"], gate_file, number, new)
+    top = os.path.splitext(os.path.basename(row["file"]))[0]
+    config = os.path.join(work, f"{name}.eqy")
+    open(config, "w").write(f"[gold]\n{eqy_design(sources, top, None, None)}\n"
+                            f"[gate]\n{eqy_design(sources, top, row['file'], gate_file)}\n"
+                            f"{extra}\n{strategy}")
+    start = time.time()
+    with open(os.path.join(work, "eqy.log"), "w") as log:
+        result = subprocess.run(["eqy", "-f", "-j", str(jobs), config], cwd=work, stdin=subprocess.DEVNULL,
+                                stdout=log, stderr=subprocess.STDOUT)
+    text = open(os.path.join(work, "eqy.log"), errors="replace").read()
+    done = re.findall(r"DONE \((\w+), rc=(\d+)\)", text)
+    proved = len(re.findall(r"Proved equivalence of partition", text))
+    differ = len(re.findall(r"partitions not equivalent", text))
+    if not done:
+        verdict = "ERROR"
+    elif done[-1][0] == "PASS" and result.returncode == 0 and proved > 0 and differ == 0:
+        verdict = "PASS"
+    elif done[-1][0] == "FAIL" and differ > 0:
+        verdict = "FAIL"
+    else:
+        verdict = "ERROR"
+    return verdict, proved, differ, time.time() - start, os.path.join(work, "eqy.log")
+
+
+def proof_key(row, number):
+    """Digest of everything a proof reads, so a recorded result is used only for the same sources."""
+    digest = hashlib.sha256()
+    digest.update(f"{row['id']}\n{number}\n{row['new']}\n".encode())
+    for suffix in ("files", "eqy", "control"):
+        path = os.path.join(EQY_FOLDER, f"{row['id']}.{suffix}")
+        digest.update(open(path, "rb").read() if os.path.exists(path) else b"-")
+    listing = os.path.join(EQY_FOLDER, f"{row['id']}.files")
+    for path in open(listing).read().split() if os.path.exists(listing) else []:
+        digest.update(open(path, "rb").read() if os.path.exists(path) else b"-")
+    digest.update(open(__file__, "rb").read())
+    return digest.hexdigest()
+
+
+def recorded_proof(row, folder):
+    number = locate(row)
+    path = os.path.join(folder, f"{row['id']}.proof")
+    return number is not None and os.path.exists(path) and open(path).read().strip() == proof_key(row, number)
+
+
+def prove_row(row, folder, jobs, control):
+    """Runs the proof of a row and, when asked, its control; returns the problems found."""
+    number = locate(row)
+    if number is None:
+        return [f"{row['id']}: its line is gone from {row['file']}"]
+    record = os.path.join(folder, f"{row['id']}.proof")
+    if os.path.exists(record):
+        os.remove(record)
+    problems = prove_checks(row, number, folder, jobs, control)
+    if not problems:
+        open(record, "w").write(proof_key(row, number) + "\n")
+    return problems
+
+
+def prove_checks(row, number, folder, jobs, control):
+    problems = []
+    verdict, proved, differ, elapsed, log = run_eqy(row, number, row["new"], row["id"], folder, jobs)
+    print(f"{row['id']} eqy: {verdict}, {proved} partitions proved, {differ} not equivalent ({elapsed:.0f} s)",
+          flush=True)
+    if verdict != "PASS":
+        problems.append(f"{row['id']}: eqy did not prove the mutant equivalent, log {log}")
+    if not control:
+        return problems
+
+    # the control is a fault in the same file that the same proof must reject
+    listing = os.path.join(EQY_FOLDER, f"{row['id']}.control")
+    if not os.path.exists(listing):
+        return problems + [f"{listing} is missing"]
+    fields = open(listing).read().strip("\n").split("\t")
+    if len(fields) != 2:
+        return problems + [f"{listing}: expected one line of old and new text separated by a tab"]
+    target = dict(row, old=fields[0], line=number)
+    control_number = locate(target)
+    if control_number is None:
+        return problems + [f"{listing}: line '{fields[0]}' is not in {row['file']}"]
+    verdict, proved, differ, elapsed, log = run_eqy(row, control_number, fields[1], row["id"] + "_control",
+                                                    folder, jobs)
+    print(f"{row['id']} control eqy: {verdict}, {proved} partitions proved, {differ} not equivalent "
+          f"({elapsed:.0f} s)", flush=True)
+    if verdict != "FAIL":
+        problems.append(f"{row['id']}: eqy did not reject the control fault, log {log}")
+    return problems
+
 
 def prove(args):
     rows = {row["id"]: row for row in read_table()}
     if args.id not in rows:
         fail(f"no row {args.id} in {TABLE}")
-    row = rows[args.id]
-    listing = os.path.join(EQY_FOLDER, f"{args.id}.files")
-    if not os.path.exists(listing):
-        fail(f"{listing} is missing")
-    sources = open(listing).read().split()
-    number = locate(row)
-    if number is None:
-        fail(f"{args.id}: its line is gone from {row['file']}")
-    folder = os.path.abspath(os.path.join(args.build, f"eqy_{args.id}"))
-    if os.path.exists(folder):
-        shutil.rmtree(folder)
-    os.makedirs(folder)
-    gate_file = os.path.join(folder, os.path.basename(row["file"]))
-    write_mutated(row["file"], gate_file, number, row["new"])
-    top = os.path.splitext(os.path.basename(row["file"]))[0]
-    libraries = sorted(glob.glob(os.path.join(os.environ.get("FLOW_HOME", "/opt/orfs/flow"),
-                                              "platforms/asap7/lib/NLDM/fakeram7_*.lib")))
-    if not libraries:
-        fail("no fakeram7 Liberty files for the RAM macros")
-    def design(mutated):
-        files = [gate_file if mutated and path == row["file"] else os.path.abspath(path) for path in sources]
-        return (f"read_liberty -lib {' '.join(libraries)}\n"
-                f"read_slang -D SYNTHESIS {' '.join(files)} --top {top}\nprep -top {top}\n")
-    config = os.path.join(folder, f"{args.id}.eqy")
-    open(config, "w").write(f"[gold]\n{design(False)}\n[gate]\n{design(True)}\n"
-                            "[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n")
-    result = subprocess.run(["eqy", "-f", config], cwd=folder, stdin=subprocess.DEVNULL,
-                            capture_output=True, text=True)
-    tail = result.stdout.strip().split("\n")[-1] if result.stdout.strip() else ""
-    print(f"{args.id}: {tail}")
-    if result.returncode != 0 or "DONE (PASS" not in tail:
+    problems = prove_row(rows[args.id], os.path.abspath(args.build), args.jobs, control=True)
+    for problem in problems:
+        print(f"mutants: {problem}")
+    if problems:
         sys.exit(1)
 
 
@@ -714,6 +826,7 @@ draw_parser.add_argument("--build", default="build/infra/mutants")
 prove_parser = commands.add_parser("prove")
 prove_parser.add_argument("--id", required=True)
 prove_parser.add_argument("--build", default="build/infra/mutants")
+prove_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
 run_parser = commands.add_parser("run")
 run_parser.add_argument("--build", default="build/infra/mutants")
 run_parser.add_argument("--make", default="make")
