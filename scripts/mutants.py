@@ -712,7 +712,7 @@ def run_eqy(row, number, new, name, folder, jobs):
     strategy = "" if re.search(r"^\[strategy\b", extra, re.MULTILINE) else \
         "[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n"
 
-    work = os.path.join(folder, name)
+    work = os.path.join(folder, f"eqy_{name}")
     if os.path.exists(work):
         shutil.rmtree(work)
     os.makedirs(work)
