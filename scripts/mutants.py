@@ -591,7 +591,6 @@ def run(args):
             proved.add(row["id"])
 
     files = repository_files()
-    os.makedirs(args.build, exist_ok=True)
     share_cache(args.cache)
     workers = max(1, args.jobs // 2)
     pool = concurrent.futures.ThreadPoolExecutor(max_workers=workers)
