@@ -113,13 +113,6 @@ Weaknesses
 
    * - Item
      - Detail
-   * - Equivalence of mutant M18 on the present bank manager
-     - M18 replaces the reset value ``{CHAINS{SEL_BYPASS}}`` of ``arm_sel_r``
-       by ``'0``. It was proved equivalent by ``make mutants-eqy`` on the
-       bank manager before its LUT write was registered. On the present bank
-       manager the proof was started once and stopped by its 900 s limit, so
-       the waiver now rests on ``SEL_BYPASS`` being encoded as zero in the
-       package, not on a proof of the present RTL.
    * - Correlator tile in one run
      - The ``corr_tile`` row of the sign-off document, the whole tile mapped
        in one run, predates the latest changes to the tile and excludes the

@@ -1,10 +1,12 @@
 Sign-off
 ========
 
-The design is checked by seven make targets. Four of them run in CI on every
-change: ``lint``, ``test``, ``elab`` and ``mutants``. The targets ``synth`` and
-``pnr`` run the OpenROAD flow, and ``netlist-lut_gen`` simulates a netlist
-that the flow wrote. These three are started by hand.
+The design is checked by the eight make targets below. Five of them run in
+CI on every change: ``lint``, ``test``, ``elab``, ``mutants`` and
+``mutants-eqy``. CI also runs ``coverage`` and ``formal``, which the
+verification document describes. The targets ``synth`` and ``pnr`` run the
+OpenROAD flow, and ``netlist-lut_gen`` simulates a netlist that the flow
+wrote. These three are started by hand.
 
 .. list-table::
    :header-rows: 1
@@ -28,7 +30,13 @@ that the flow wrote. These three are started by hand.
      - yes
    * - ``make mutants``
      - ``scripts/mutants.py``
-     - a surviving mutant without a waiver, or a mutant that cannot be judged
+     - a surviving mutant without a waiver or a passing proof of
+       equivalence, or a mutant that cannot be judged
+     - yes
+   * - ``make mutants-eqy``
+     - ``scripts/mutants.py``, eqy with SymbiYosys
+     - a proved mutant that eqy does not prove equivalent, or a control
+       fault that eqy does not reject
      - yes
    * - ``make synth``
      - OpenROAD flow scripts, ASAP7
@@ -247,8 +255,9 @@ Mutants
 -------
 
 A mutant is a deliberate one-line fault in the RTL, applied to a copy of the
-repository and never to the design itself. The 30 rows are shared across the
-units as follows.
+repository and never to the design itself. The 30 drawn rows are shared
+across the units as follows, and three more rows (M34 to M36) carry the
+faults of rows that left the table while their logic stayed in the design.
 
 .. list-table::
    :header-rows: 1
@@ -362,15 +371,78 @@ line are those of ``test-top_regs``.
      - fail, the row must be replaced
 
 A build error or a time-out never counts as a kill. A survivor gets a new
-test, or is shown equivalent with eqy and then waived. Row M22 left the table
-when the loop gain extremes of ``ozk_obs_gain_est`` were rewritten and its
-line went, and M31 was drawn for the observation unit in its place. Row M23
-left when ``ozk_obs_slip`` dropped the two aliases of its leading-one
-registers and its line changed, and M32 was drawn in its place. Row M15
-left when the apply condition of ``ozk_select_ctrl`` took the immediate arm of
-an ABORT, and M33 was drawn for the actuator in its place. At most two rows
-carry a waiver, and each waiver is its written reason. With no unit joined,
-the target reports that and passes.
+test or a proof of equivalence with eqy. At most two survivors may carry a
+waiver instead, and each waiver is its written reason. The runner ends with
+a line that counts the rows of each status and splits the survivors into
+those proved equivalent in the run, those waived and those unexplained. With
+no unit joined, the target reports that and passes.
+
+Three rows left the table when their lines changed. M22 left when the loop
+gain estimate of ``ozk_obs_gain_est`` was rewritten, M23 when
+``ozk_obs_slip`` dropped the two aliases of its leading-one registers, and
+M15 when the apply condition of ``ozk_select_ctrl`` took the immediate arm of
+an ABORT. M31, M32 and M33 were drawn in their places. Their jobs stayed in
+the design, so their faults were put back on the lines that now do those
+jobs, as extra rows.
+
+.. list-table:: Rows put back
+   :header-rows: 1
+
+   * - Row
+     - Fault of
+     - Fault on the present line
+     - Result
+   * - M34
+     - M23, which survived the observation tests when it was drawn
+     - the left shift that normalizes the slip limit one place too far
+       (``WIDE_W`` in place of ``WIDE_W - 1``)
+     - killed
+   * - M35
+     - M15
+     - the time-out term dropped from the apply condition, which now also
+       holds the immediate apply
+     - killed
+   * - M36
+     - M22
+     - the valid pipeline of the gain estimate held at zero, now two stages
+       long where it followed the CORDIC latency
+     - killed
+
+No other fault was redrawn or rewritten. M28 moved with its line from
+``ozk_seq_trial.sv`` to ``ozk_seq_trial_ctrl.sv`` when the sequencer was
+split, with the same fault. The actuator row drawn in place of M15 was first
+numbered M32, the number that the observation row drawn at the same time
+also took, and it was renumbered M33. Other rows only follow their lines to
+new line numbers.
+
+A survivor is proved equivalent by ``make mutants-eqy``. For each row with a
+source list ``dv/mutants/eqy/<row>.files``, ``scripts/mutants.py prove``
+reads the sources with ``read_slang`` twice, the second time with the
+mutated line, and eqy partitions both designs at their matched names and
+proves every partition with SymbiYosys (smtbmc with Bitwuzla, depth 2). An
+optional ``<row>.eqy`` adds sections to the eqy configuration. The same
+proof is then run on the control fault of ``<row>.control``, a fault in the
+same file that changes the outputs, and eqy must report that fault as not
+equivalent. The ``sat`` strategy of eqy is not used, because it reported the
+control of M18 as equivalent. A proof that passes with its control writes a
+record, keyed by a digest of every file it read, into the mutant build
+folder. ``make mutants`` takes a recorded proof of the same sources and
+otherwise runs the proof itself, without the control. A row whose waiver
+begins with ``proved equivalent by eqy`` counts as explained only if its
+proof passed in the run.
+
+.. list-table:: Proofs (``make mutants-eqy``)
+   :header-rows: 1
+
+   * - Row
+     - Control fault
+     - Partitions
+     - Result
+   * - M18
+     - the fault of M20, the live bank register held at its reset value
+     - 901
+     - proved, and the control not equivalent in 4 partitions
+       (``live_r``)
 
 Synthesis and layout
 --------------------
@@ -1334,9 +1406,11 @@ Continuous integration
 perl, coreutils, git, ccache) and the pinned Python packages scipy 1.16.3, py3gpp
 0.6.0 and importlib-resources 7.1.0. It checks that Verilator,
 verilator_coverage, slang, Verible, Yosys, SymbiYosys with its solvers and
-the other tools are on the path. ``make lint``, ``make elab`` and ``make
-formal`` run in the background while ``make test`` runs, then ``make
-coverage`` reports the data of the test run and ``make mutants`` runs last.
+the other tools are on the path. ``make lint``, ``make elab``, ``make
+formal`` and ``make mutants-eqy`` (with two jobs) run in the background while
+``make test`` runs, then ``make coverage`` reports the data of the test run
+and ``make mutants`` runs last, taking the proofs that ``make mutants-eqy``
+recorded.
 The run time of each target is printed. The run ends with the test runner's
 ``N passed, N failed`` line and exits non-zero if any target failed.
 

@@ -66,13 +66,15 @@ Predistortion" (section 3).
 The test command is
 
 ```
-make lint test elab coverage formal mutants
+make lint test elab coverage formal mutants-eqy mutants
 ```
 
 which is what `.ci/run` runs after installing the Python packages it needs
 (scipy 1.16.3 and py3gpp 0.6.0, pinned). `make coverage` reports the coverage
 data that `make test` left and must follow it. `make formal` runs the
-SymbiYosys proofs. `make synth` synthesizes and times a design on ASAP7 with
+SymbiYosys proofs. `make mutants-eqy` proves the mutants that are marked
+equivalent with eqy, each beside a control fault that it must reject, and
+`make mutants` runs every mutant row against its tests. `make synth` synthesizes and times a design on ASAP7 with
 the stock OpenROAD flow from a folder outside the repository. Tools expected
 on the path are Verilator 5.052 with verilator_coverage, slang, Verible, Yosys
 with read_slang, SymbiYosys with bitwuzla and yices, and the OpenROAD flow
