@@ -56,7 +56,7 @@ Predistortion" (section 3).
 |---|---|
 | rtl/ | SystemVerilog sources, one module per file, and the file lists ozk_dpd_macro.f and ozk_dpd_small.f |
 | dv/ | testbenches, plant models, the Python reference model, test inputs (dv/tests/cases), mutant table |
-| doc/ | specification and design documents in reStructuredText, starting with doc/interface.rst |
+| doc/ | specification and design documents in reStructuredText, starting with the interface specification |
 | syn/ | synthesis configuration and constraints for the OpenROAD flow on ASAP7 |
 | sw/ | C register header |
 | scripts/ | generators of constant tables and the register header, test and mutant runners |
@@ -101,23 +101,24 @@ identification tests.
 | tracking through PA drift, mu = 1 | restored | within 3 dB of the figure before the drift in 3 rounds, at 60 dB and at 40 dB ORx SNR | `test-track_drift`, `test-track_drift_gain2`, `test-track_drift_snr40` |
 | solver and LUT generator | at most 35,000 clocks | 16,043 clocks worst | `test-solver_unit` |
 | one actuator at 307.2 MHz, ASAP7 slow corner | no negative slack | +1,628.9 ps, 892,819 cells after synthesis, reset paths timed (+2,084.3 ps worst) | `synth` |
-| every other unit at 307.2 MHz, ASAP7 slow corner | no negative slack | +877.1 ps worst (register block), every unit with its reset paths timed, on a commit since which its RTL has not changed (doc/signoff.rst, Unit timing); observation unit +1,069.6 ps | `synth SYNTH_DESIGN=<unit>` |
+| every other unit at 307.2 MHz, ASAP7 slow corner | no negative slack | +877.1 ps worst (register block), every unit with its reset paths timed, on a commit since which its RTL has not changed (Sign-off, Unit timing); observation unit +1,069.6 ps | `synth SYNTH_DESIGN=<unit>` |
 | Small-cell build at 307.2 MHz, ASAP7 slow corner | no negative slack | +889.9 ps after synthesis with the reset paths timed (observation unit), top level +1,207.9 ps against the unit models, hold +35.9 ps, 1,338,639 cells, 46 RAM macros, on the RTL before the last ILC change (ILC unit timed again since, +1,462.5 ps) | `synth-small` (its steps run one at a time) |
 | full Macro build at 307.2 MHz, ASAP7 slow corner | no negative slack | +818.8 ps after synthesis, timed hierarchically against unit models with the reset paths timed, hold +32.7 ps, 5,664,806 cells, 51 RAM macros, on the RTL before the last ILC change (ILC unit timed again since, +1,462.5 ps) | `synth-macro` (its steps run one at a time) |
-| line and branch coverage of the RTL, per build | 90 % of lines and of branches | Macro 97.4 % and 97.1 %, Small-cell 96.8 % and 97.0 %, on the full suite (the observation unit testbench is built without coverage, doc/known_issues.rst) | `coverage` |
+| line and branch coverage of the RTL, per build | 90 % of lines and of branches | Macro 97.4 % and 97.1 %, Small-cell 96.8 % and 97.0 %, on the full suite (the observation unit testbench is built without coverage, see Known issues) | `coverage` |
 | cover points of the test plan | every point hit | Macro 84 of 85 and Small-cell 78 of 82 on the same runs, the rest listed as known misses | `coverage` |
 | LUT generator laid out at 307.2 MHz, ASAP7 slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | not finished: stopped in detailed routing on a loaded machine; after global routing +1,571.1 ps setup at WC, +18.0 ps hold at BC, reset paths timed | `pnr SYNTH_DESIGN=lut_gen` |
 | LUT generator netlist from x in Icarus | control outputs known after reset, every LUT entry bit-exact with the NumPy model | passes on the synthesized netlist of its layout | `netlist-lut_gen` |
 
 Synthesis runs outside CI (`make synth`, `make synth-units`, `make
 synth-macro`, `make synth-small`), and unit and full-build timing are listed
-in doc/signoff.rst.
+in the sign-off document (Sign-off, Unit timing and Full build).
 The full Macro build is synthesized unit by unit and its top level is timed
 against the unit models, because one netlist of the whole build does not fit
 in memory. Layout (`make pnr`) and the gate-level test (`make netlist-lut_gen`)
 also run outside CI, and only the LUT generator has been laid out so far.
-The runs are listed in doc/signoff.rst. Both builds identify
-and track at the top level. Known issues are listed in doc/known_issues.rst.
+The runs are listed in the sign-off document (Sign-off, Layout). Both builds
+identify and track at the top level. Known issues are listed in the known
+issues document (Known issues).
 
 ## Packages
 
