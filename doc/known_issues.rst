@@ -113,6 +113,27 @@ Weaknesses
 
    * - Item
      - Detail
+   * - Mutant M17 without a proof
+     - M17 changes the default shift of ``pair_shift`` in the peak limiter
+       and survives the actuator tests. It is waived on the written argument
+       that the default shift belongs to a zero power, which never exceeds
+       the limit. An eqy proof with the limiter's pipeline registers left
+       out of the matching and the ``memory_map`` pass on both designs
+       proved 67 of its 71 partitions and rejected a control fault in the
+       shift. The four ``z5_r`` partitions hold both copies of the 16 by 17
+       bit scale multiplier, whose inputs agree only when the sample is over
+       the limit, and smtbmc with Bitwuzla or Yices and ABC's ``pdr`` did not
+       decide them within 30 minutes each. The setup is not in the
+       repository.
+   * - Scope of the mutant proofs
+     - eqy starts the registers of the unmodified design undefined and
+       compares only defined values, so a proof shows that the two designs
+       agree once their state is defined from any start, not from the first
+       clock after reset. The proof of M05 covers the default widths of
+       ``ozk_fp_to_fixed``. The widths of the observation gain estimate
+       (31 and 12) and of the bin fitter (18 and 16) were proved by hand
+       with the same setup and are not rerun. ``scripts/mutants.py`` reads
+       the verdict of eqy from its log.
    * - Correlator tile in one run
      - The ``corr_tile`` row of the sign-off document, the whole tile mapped
        in one run, predates the latest changes to the tile and excludes the

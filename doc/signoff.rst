@@ -438,11 +438,25 @@ proof passed in the run.
      - Control fault
      - Partitions
      - Result
+   * - M05
+     - the guard forced to one in the right-shift branch of stage 2
+     - 19
+     - proved, and the control not equivalent in 1 partition
+       (``round_up``)
    * - M18
      - the fault of M20, the live bank register held at its reset value
      - 901
      - proved, and the control not equivalent in 4 partitions
        (``live_r``)
+
+The proof of M05 leaves the stage 2 integer, guard and sticky registers of
+``ozk_fp_to_fixed`` out of the matching, so that the partition of the
+round-up term holds both copies of them and reaches back to the stage 1
+registers. With only the guard left out, the same proof fails in that
+partition, because it then cannot see that the integer LSB is zero in the
+left-shift branch. The proof covers the default widths of the module, which
+the LUT generator uses. M17 remains waived on its written argument (see the
+known issues).
 
 Synthesis and layout
 --------------------
