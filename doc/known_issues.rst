@@ -122,8 +122,9 @@ Weaknesses
        proved 67 of its 71 partitions and rejected a control fault in the
        shift. The four ``z5_r`` partitions hold both copies of the 16 by 17
        bit scale multiplier, whose inputs agree only when the sample is over
-       the limit, and smtbmc with Bitwuzla or Yices and ABC's ``pdr`` did not
-       decide them within 30 minutes each. The setup is not in the
+       the limit. No solver decided them: Bitwuzla ran 30 minutes on the whole
+       proof, Bitwuzla and Yices 15 minutes each on one of the four, and
+       ABC's ``pdr`` 14 minutes. The setup is not in the
        repository.
    * - Scope of the mutant proofs
      - eqy starts the registers of the unmodified design undefined and
