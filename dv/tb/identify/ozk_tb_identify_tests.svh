@@ -53,28 +53,6 @@
     test_bitexact();
   endtask
 
-  // DAC output of one traffic period, to show that the live set did not move
-  pair_t period_reference[];
-
-  task automatic record_period(input int pairs);
-    period_reference = new[pairs];
-    for (int n = 0; n < pairs; n++) begin
-      @(negedge clk);
-      period_reference[cycle%pairs] = dac_pair[chain];
-    end
-  endtask
-
-  task automatic compare_period(input string where, output int mismatches);
-    int pairs;
-    pairs = period_reference.size();
-    mismatches = 0;
-    for (int n = 0; n < pairs; n++) begin
-      @(negedge clk);
-      if (dac_pair[chain] != period_reference[cycle%pairs]) mismatches++;
-    end
-    if (mismatches != 0) fail($sformatf("%s: %0d of %0d traffic pairs changed", where, mismatches, pairs));
-  endtask
-
   task automatic expect_theta(input logic [31:0] saved[64], input int bank, input string where);
     logic [31:0] after[64];
     int changed;

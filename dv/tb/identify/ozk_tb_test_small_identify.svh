@@ -159,3 +159,81 @@
     tracing = 1'b0;
     finish($sformatf("IDENTIFY in %0d clocks", last_job_clocks), 1'b1);
   endtask
+
+  // Bypass traffic, then one IDENTIFY that a MARGIN of 0 commits into bank 0
+  // whatever its fit, for the tests whose subject is a later job.
+  task automatic small_commit_bank0(input int iterations, input int log2_l);
+    err_e result;
+    logic [31:0] status;
+    small_bring_up();
+    tracing = 1'b0;
+    set_ilc(iterations, 1'b0, log2_l, $clog2(samples), 0.75);
+    reg_write(REG_MARGIN, 32'h0);
+    run_traffic(samples, "bypass");
+    clear_hooks();
+    start_job(JOB_IDENTIFY, chain);
+    wait_job(300000, 1'b1, result);
+    info("first_result", $sformatf("%0d %0d", result, last_job_clocks));
+    if (result != ERR_NONE) fail($sformatf("first IDENTIFY ended with code %0d", result));
+    if (!last_irq_status[IRQ_JOB_DONE]) fail("first IDENTIFY raised no JOB_DONE");
+    expect_idle_chain(SEL_BANK0, "first");
+    chain_status(status);
+    if (bank_state_e'(status[5:4]) != BANK_COMMITTED) fail("bank 0 is not committed");
+    expect_slope_valid(chain, 0, 1'b1, "first");
+    read_log();
+  endtask
+
+  // live set in bank 0: state, slope table, kept peak and one traffic period
+  logic [31:0] small_kept_status;
+  logic [31:0] small_kept_peak;
+  int small_kept_slopes[LUT_NODES];
+
+  task automatic small_keep_live();
+    chain_status(small_kept_status);
+    read_slope_table(chain, 0, "", small_kept_slopes);
+    reg_read(chain_reg(chain, CH_PEAK_BANK0), small_kept_peak);
+    info("kept", $sformatf("%h %0d", small_kept_status, small_kept_peak));
+    repeat (64) @(posedge clk);
+    record_period(samples / 2);
+  endtask
+
+  // shadow_valid is the SLOPE_VALID1 flag the failed job must leave
+  task automatic small_expect_live_kept(input string where, input bit shadow_valid);
+    logic [31:0] status;
+    logic [31:0] peak;
+    int slopes[LUT_NODES];
+    int changed;
+    int mismatches;
+    expect_bank0_kept(where);
+    chain_status(status);
+    if (status[9:8] != small_kept_status[9:8]) fail($sformatf("%s: bank 0 owner %0d, was %0d", where, status[9:8], small_kept_status[9:8]));
+    if (bank_state_e'(status[7:6]) == BANK_COMMITTED) fail($sformatf("%s: bank 1 is committed", where));
+    expect_slope_valid(chain, 0, 1'b1, where);
+    expect_slope_valid(chain, 1, shadow_valid, where);
+    read_slope_table(chain, 0, "", slopes);
+    changed = 0;
+    foreach (slopes[n]) if (slopes[n] != small_kept_slopes[n]) changed++;
+    if (changed != 0) fail($sformatf("%s: %0d live slopes changed", where, changed));
+    reg_read(chain_reg(chain, CH_PEAK_BANK0), peak);
+    if (peak != small_kept_peak) fail($sformatf("%s: CH_PEAK_BANK0 reads %0d, was %0d", where, peak, small_kept_peak));
+    repeat (64) @(posedge clk);
+    compare_period(where, mismatches);
+  endtask
+
+  // largest I^2 + Q^2 of the chain's traffic file
+  function automatic longint unsigned traffic_peak_power();
+    longint value_i;
+    longint value_q;
+    longint unsigned power;
+    longint unsigned peak;
+    peak = 0;
+    foreach (driver[chain].samples[p]) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        value_i = longint'(driver[chain].samples[p][lane].i);
+        value_q = longint'(driver[chain].samples[p][lane].q);
+        power = value_i * value_i + value_q * value_q;
+        if (power > peak) peak = power;
+      end
+    end
+    return peak;
+  endfunction

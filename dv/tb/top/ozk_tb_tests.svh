@@ -57,6 +57,9 @@
 
 `OZK_TB_TEST("small_diverge_slow", test_diverge_slow(2.2))
 
+`include "ozk_tb_test_small_gap.svh"
+`OZK_TB_TEST("small_gap", test_small_gap())
+
 `include "ozk_tb_test_small_identify.svh"
 `OZK_TB_TEST("small_identify", test_small_identify())
 
