@@ -72,6 +72,9 @@
 `OZK_TB_TEST("small_realign", test_realign())
 `OZK_TB_TEST("small_ref_chain", test_ref_chain())
 
+`include "ozk_tb_test_small_pivot.svh"
+`OZK_TB_TEST("small_pivot", test_small_pivot())
+
 `include "ozk_tb_test_small_rollback.svh"
 `OZK_TB_TEST("small_rollback", test_small_rollback())
 
