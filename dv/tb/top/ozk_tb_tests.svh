@@ -66,6 +66,9 @@
 `include "ozk_tb_test_small_load.svh"
 `OZK_TB_TEST("small_load", test_small_load())
 
+`include "ozk_tb_test_small_low_drive.svh"
+`OZK_TB_TEST("small_low_drive", test_small_low_drive())
+
 `include "ozk_tb_test_small_phases.svh"
 `OZK_TB_TEST("small_phases", test_small_phases())
 
