@@ -55,6 +55,7 @@ $(eval $(call small_plain_rule,small_diverge_floor8192,3000000,diverge_floor8192
 $(eval $(call small_plain_rule,small_slip_fail,4000000))
 $(eval $(call small_plain_rule,small_gap,80000))
 $(eval $(call small_plain_rule,small_low_drive,160000))
+$(eval $(call small_plain_rule,small_out_of_window,120000))
 $(eval $(call small_plain_rule,small_pivot,130000))
 
 TESTS += small_slip_comb

@@ -69,6 +69,9 @@
 `include "ozk_tb_test_small_low_drive.svh"
 `OZK_TB_TEST("small_low_drive", test_small_low_drive())
 
+`include "ozk_tb_test_small_out_of_window.svh"
+`OZK_TB_TEST("small_out_of_window", test_small_out_of_window())
+
 `include "ozk_tb_test_small_phases.svh"
 `OZK_TB_TEST("small_phases", test_small_phases())
 
