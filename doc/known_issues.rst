@@ -92,12 +92,11 @@ Checks that fail or do not run
        them. The Macro build has no test that forces a non-positive pivot
        (``ERR_PIVOT``), because the loading keeps every Gram matrix of the
        suite regular and ``identify_narrowband`` ends with ``ERR_CONDITION``
-       by the model's estimate. The Small-cell build has no test that leaves
-       every node of the bin fitter unfilled (``ERR_PIVOT``), verifies a
-       candidate at reduced drive (``ERR_LOW_DRIVE``), places the delay on a
-       guard lag (``ERR_OUT_OF_WINDOW``), or drops ORx valid during a capture.
-       These Small-cell cases exist as Macro tests and need Small-cell
-       variants.
+       by the model's estimate. The four points that the Small-cell build
+       used to miss are hit by their own tests: ``ERR_PIVOT`` by
+       ``small_pivot``, ``ERR_LOW_DRIVE`` by ``small_low_drive``,
+       ``ERR_OUT_OF_WINDOW`` by ``small_out_of_window`` and the gap rejection
+       by ``small_gap``.
    * - Sequencer testbench cycle limit
      - The watchdog of ``test-seq_unit`` was raised from 400,000 to 2,000,000
        clocks when the ABORT sweep over every phase of IDENTIFY and TRACK was

@@ -1686,6 +1686,58 @@ show PHASE_BASELINE and then at most PHASE_FIT, and TRACK only PHASE_FIT, as
 the sequencer description gives. ``small_rollback`` applies the same check to
 its second IDENTIFY.
 
+Four tests drive a job into a failure or a rollback that the tests above
+leave out. Except for ``small_out_of_window``, each starts from a set that
+an IDENTIFY with K = 2 and L = 2 commits into bank 0 at a ``MARGIN`` of 0.
+The failed job must end with its code, ``JOB_ERROR`` and no ``JOB_DONE``, and
+exactly one log entry with that code in the phase given below. It must then
+leave the live set as it was: bank 0 live and committed with its owner, bank
+1 not committed, ``SLOPE_VALID0`` set, the slope table and ``CH_PEAK_BANK0``
+as before the job, and one traffic period of 1,024 pairs at the DAC equal to
+the period recorded before the job.
+
+``small_gap`` sets ``CAP_REJECT_LIMIT`` to 3 and runs a second IDENTIFY, in
+which the plant drops ORx valid from the first PHASE_CAPTURE seen until the
+job ends. The job must end with ``ERR_CAP_REJECTS`` in PHASE_CAPTURE before
+any update pass, and ``CAP_REJECTS`` must read four gap rejections and
+nothing else. The plant drives random overrange flags on the invalid pairs,
+which the interface specification says are ignored, so an overrange count
+fails the test.
+
+``small_pivot`` runs TRACK with ``TRACK_AMP_THRESHOLD`` at 0xFFFF, above
+every sample of the traffic, so the bin fitter fills no node. The job must
+end with ``ERR_PIVOT`` in PHASE_FIT, show neither PHASE_TRIAL nor
+PHASE_VERIFY, and leave ``SLOPE_VALID1`` clear. A TRACK at the reset
+threshold of 0x0400 must then commit into bank 1 with a complete slope
+table, so the threshold alone decides the failure.
+
+``small_low_drive`` first checks that ``CH_PEAK_BANK0`` equals the largest
+``I^2 + Q^2`` of the traffic file, of which REF holds one whole period. The
+traffic is then scaled to a peak of 0.3 of full scale, and the testbench
+checks that its peak power lies below the floor
+``floor(P_live * PEAK_TOLERANCE / 2^16)`` at the reset tolerance of 0x8000.
+With ``MARGIN`` at 0 the NMSE comparison always passes, so the next
+IDENTIFY must verify its candidate and end with ``ERR_LOW_DRIVE`` in
+PHASE_DECIDE. The rolled-back candidate keeps its complete slope table in
+bank 1. With ``PEAK_TOLERANCE`` at 0 the same IDENTIFY must commit into bank
+1 and keep the peak power of the scaled traffic in ``CH_PEAK_BANK1``.
+
+``small_out_of_window`` estimates the alignment (``ALIGN_FIXED`` clear,
+K = 1, L = 2) with a search window of lags 90 to 105, whose guard lags are
+89 and 106. The ORx fraction is 0 and ``MARGIN`` is 0. The loop delay is
+placed on lags 90, 89, 105 and 106 in turn. On 90 the IDENTIFY must commit,
+and on 105 it is aborted once it shows PHASE_UPDATE. Both must leave
+``KNOWN`` set with the estimate within 0.5 samples of the plant's delay. On
+either guard lag the job must end with ``ERR_OUT_OF_WINDOW`` in PHASE_ALIGN,
+run no update pass, clear ``KNOWN`` and keep the set committed on lag 90.
+
+Each of the four fails when its stimulus is taken out, which was run on a
+copy of the testbench: ORx valid left high, the TRACK threshold left at
+0x0400, ``PEAK_TOLERANCE`` written to 0 before the low-drive job, or the
+window widened to lags 89 to 106. The job then ends with ERR_NONE, and the
+checks of the code, the interrupt, the log entry and the kept live set
+fail.
+
 ====================================  ===================================================================
 Target                                Result
 ====================================  ===================================================================
@@ -1716,6 +1768,20 @@ Target                                Result
                                       1.132, gamma * Jmax / g 1.110 to 1.120, no update rerun (630 to
                                       657 clocks a pass), code 0 in all four, candidate NMSE -55.3 to
                                       -50.2 dB, about 192,900 clocks of the 300,000 allowed
+``make test-small_gap``               ``ERR_CAP_REJECTS`` in PHASE_CAPTURE with ORx valid dropped 2,172
+                                      clocks into the job, ``CAP_REJECTS`` 0x00000400 (four gap
+                                      rejections), live set kept, about 35,900 clocks of the 80,000
+                                      allowed
+``make test-small_pivot``             ``ERR_PIVOT`` in PHASE_FIT at a traffic peak of 16,907, live set
+                                      kept, TRACK at 0x0400 committed, about 62,400 clocks of the
+                                      130,000 allowed
+``make test-small_low_drive``         kept peak 285,856,666 equal to the file's, ``ERR_LOW_DRIVE`` at a
+                                      peak of 96,638,897 against the floor 142,928,333, live set kept,
+                                      committed at ``PEAK_TOLERANCE`` 0 with 96,638,897 kept, about
+                                      77,700 clocks of the 160,000 allowed
+``make test-small_out_of_window``     lags 90 and 105 found 0.0085 and 0.0089 samples from the plant,
+                                      lags 89 and 106 ``ERR_OUT_OF_WINDOW`` with ``KNOWN`` clear, live
+                                      set kept, about 52,800 clocks of the 120,000 allowed
 ====================================  ===================================================================
 
 Design-review tests
