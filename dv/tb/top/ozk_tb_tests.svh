@@ -158,6 +158,9 @@
 `OZK_TB_TEST("realign", test_realign())
 `OZK_TB_TEST("ref_chain", test_ref_chain())
 
+`include "ozk_tb_test_pivot.svh"
+`OZK_TB_TEST("pivot", test_pivot())
+
 `include "ozk_tb_test_reidentify_baseline.svh"
 `OZK_TB_TEST("reidentify_baseline", test_reidentify_baseline())
 
