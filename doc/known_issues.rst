@@ -69,9 +69,8 @@ Checks that fail or do not run
    * - ``make coverage``
      - On the last full ``make test`` before landing, the Macro build reached
        97.4 % of its lines, 97.1 % of its branches and 84 of 85 cover points,
-       and the Small-cell build 96.8 %, 97.0 % and 78 of 82. The missed
-       points are listed in ``dv/coverage/known_misses.txt`` and in the next
-       entries.
+       and the Small-cell build 96.8 %, 97.0 % and 78 of 82. The points
+       missed in that run are given under Cover points not hit.
    * - CI time
      - The last full ``.ci/run``, in a fresh clone on 8 cores with no other
        runs on the machine, took 32.6 minutes, above the half-hour aim of
@@ -88,15 +87,14 @@ Checks that fail or do not run
        time limit. Its runs add nothing to ``make coverage``, and the
        observation RTL is counted from the top-level runs only.
    * - Cover points not hit
-     - ``make coverage`` reports these as known misses and does not fail on
-       them. The Macro build has no test that forces a non-positive pivot
-       (``ERR_PIVOT``), because the loading keeps every Gram matrix of the
-       suite regular and ``identify_narrowband`` ends with ``ERR_CONDITION``
-       by the model's estimate. The four points that the Small-cell build
-       used to miss are hit by their own tests: ``ERR_PIVOT`` by
-       ``small_pivot``, ``ERR_LOW_DRIVE`` by ``small_low_drive``,
-       ``ERR_OUT_OF_WINDOW`` by ``small_out_of_window`` and the gap rejection
-       by ``small_gap``.
+     - The figures above come from a full ``make test`` in which the Macro
+       build missed ``ERR_PIVOT`` and the Small-cell build missed
+       ``ERR_PIVOT``, ``ERR_LOW_DRIVE``, ``ERR_OUT_OF_WINDOW`` and the gap
+       rejection. Each is now hit by a test of its own: ``identify_pivot``,
+       ``small_pivot``, ``small_low_drive``, ``small_out_of_window`` and
+       ``small_gap``. These tests were run on their own and not yet in a
+       full ``make test``, so the figures above have not been taken again.
+       ``dv/coverage/known_misses.txt`` lists no cover point.
    * - Sequencer testbench cycle limit
      - The watchdog of ``test-seq_unit`` was raised from 400,000 to 2,000,000
        clocks when the ABORT sweep over every phase of IDENTIFY and TRACK was

@@ -583,17 +583,19 @@ live set and traffic of the chain afterwards.
      - What is checked
    * - Repetition rejected
      - ``identify_overrange``, ``identify_slip``, ``identify_slip_half48``,
-       ``identify_slip_half50``, ``identify_blanking``, ``identify_job_errors``
+       ``identify_slip_half50``, ``identify_blanking``, ``identify_job_errors``,
+       ``small_gap``
      - OBS equals the sum of the accepted repetitions only, and
        ``CAP_REJECTS`` counts each reason exactly (overrange, slip, blanking,
-       and valid gaps in ``identify_job_errors``).
+       and valid gaps in ``identify_job_errors`` and ``small_gap``).
    * - Delay peak on a guard lag
-     - ``identify_align_sweep``
+     - ``identify_align_sweep``, ``small_out_of_window``
      - ``ERR_OUT_OF_WINDOW`` logged in PHASE_ALIGN, ``JOB_ERROR``, no update
-       pass, ``KNOWN`` cleared, bypass still live.
+       pass, ``KNOWN`` cleared, bypass still live (``identify_align_sweep``)
+       or the committed set kept (``small_out_of_window``).
    * - Rejections over the limit, capture watchdog
      - ``identify_blanking``, ``identify_slip``, ``identify_job_errors``,
-       ``live_slip``, ``top_errors``, ``identify_slip_fail``
+       ``live_slip``, ``top_errors``, ``identify_slip_fail``, ``small_gap``
      - ``ERR_CAP_REJECTS`` in PHASE_CAPTURE, PHASE_BASELINE or PHASE_VERIFY
        with the live selection, banks, owners, theta and one period of
        traffic kept. ``ERR_CAP_WATCHDOG`` in PHASE_REF of REF_CAPTURE and
@@ -614,10 +616,13 @@ live set and traffic of the chain afterwards.
        enable at a strobe counts nothing. ABORT of a TRACK trial with the
        strobes stopped ends within its bound.
    * - Non-positive pivot, condition or norm over the limit
-     - ``identify_narrowband``, ``identify_job_errors``
-     - ``ERR_CONDITION`` (or ``ERR_PIVOT``) on a tone and ``ERR_NORM`` under a
-       norm limit of 1e-10, both logged in PHASE_SOLVE, live set kept. No test
-       makes a non-positive pivot alone.
+     - ``identify_narrowband``, ``identify_job_errors``, ``identify_pivot``,
+       ``small_pivot``
+     - ``ERR_CONDITION`` (or ``ERR_PIVOT``) on a tone, ``ERR_NORM`` under a
+       norm limit of 1e-10 and ``ERR_PIVOT`` on zero traffic with no loading,
+       each logged in PHASE_SOLVE, live set kept. On the Small-cell build a
+       TRACK that fills no node ends with ``ERR_PIVOT`` in PHASE_FIT and keeps
+       the live set.
    * - LUT value saturation
      - ``identify_job_errors``
      - ``CH_LUT_SAT_COUNT`` nonzero after a build of values near 8, the set
@@ -628,6 +633,12 @@ live set and traffic of the chain afterwards.
      - ``identify_rollback``
      - ``ERR_NOT_BETTER`` logged in PHASE_DECIDE, ``JOB_ERROR``, bank 0 live
        and committed, theta and one period of traffic unchanged.
+   * - Candidate verified at a peak below the floor
+     - ``identify_low_drive``, ``small_low_drive``
+     - A set identified at 0.3 of full scale is not committed. In
+       ``small_low_drive`` it ends with ``ERR_LOW_DRIVE`` logged in
+       PHASE_DECIDE, ``JOB_ERROR``, the live set, slope table and kept peak
+       unchanged, and the same job commits once ``PEAK_TOLERANCE`` is 0.
    * - Command while busy, refused configuration write
      - ``top_errors``, ``top_regs``, ``identify_abort``
      - ``ERR_BUSY`` logged in the phase of the running job, an unlisted code
@@ -1111,6 +1122,14 @@ identify_job_errors     After a reference commit (L = 1, K = 2), with K = 1 and 
                         identify_blanking. Then ILC_INIT_GAIN of 0xFFFF, a zero step and a
                         zero margin make u* the clipped 8 yd, so the LUT values saturate.
                         CH_LUT_SAT_COUNT must be nonzero and the set verified and committed.
+identify_pivot          After a reference commit (L = 1, K = 2), the traffic is scaled to zero
+                        with every pair still valid, SOLVER_LOADING and CAP_BLANK_THRESHOLD are
+                        written to 0 and IDENTIFY runs with K = 1. Every enabled column of the
+                        basis is then zero and the loading adds nothing, so the first pivot is
+                        zero and the job must end with ERR_PIVOT in PHASE_SOLVE and keep the
+                        live set as in identify_blanking. With the loading of the other tests
+                        kept, a run on a copy of the testbench ended with ERR_LOW_DRIVE and
+                        failed.
 identify_swap_strobe    After a reference commit, CH_CTRL.DPD_EN is cleared and set 34 times,
                         each write completing between 8 clocks before and 8 clocks after a slot
                         strobe at the chain port. Every DAC pair is classed as bypass or bank
@@ -1429,6 +1448,8 @@ live captures without a slip                none            none in 1 MONITOR an
 (``live_slip``)                                             TRACK committed
 tone with SOLVER_* at reset values          condition       ERR_CONDITION in PHASE_SOLVE, live
 (``identify_narrowband``)                   failure         set kept
+zero traffic with SOLVER_LOADING at 0       pivot failure   ERR_PIVOT in PHASE_SOLVE after 26,882
+(``identify_pivot``)                                        clocks, live set kept
 valid gaps from the baseline, norm limit     capture         ERR_CAP_REJECTS in PHASE_BASELINE (4
 1e-10, saturating LUT values                rejects, norm   counted as overrange, 0 as gap),
 (``identify_job_errors``)                   failure, count  ERR_NORM in PHASE_SOLVE, live set kept,

@@ -103,7 +103,7 @@ identification tests.
 | Small-cell build at 307.2 MHz, ASAP7 slow corner | no negative slack | +889.9 ps after synthesis with the reset paths timed (observation unit), top level +1,207.9 ps against the unit models, hold +35.9 ps, 1,338,639 cells, 46 RAM macros, on the RTL before the last ILC change (ILC unit timed again since, +1,462.5 ps) | `synth-small` (its steps run one at a time) |
 | full Macro build at 307.2 MHz, ASAP7 slow corner | no negative slack | +818.8 ps after synthesis, timed hierarchically against unit models with the reset paths timed, hold +32.7 ps, 5,664,806 cells, 51 RAM macros, on the RTL before the last ILC change (ILC unit timed again since, +1,462.5 ps) | `synth-macro` (its steps run one at a time) |
 | line and branch coverage of the RTL, per build | 90 % of lines and of branches | Macro 97.4 % and 97.1 %, Small-cell 96.8 % and 97.0 %, on the full suite (the observation unit testbench is built without coverage, doc/known_issues.rst) | `coverage` |
-| cover points of the test plan | every point hit | Macro 84 of 85 and Small-cell 78 of 82 on the same runs, the rest listed as known misses | `coverage` |
+| cover points of the test plan | every point hit | Macro 84 of 85 and Small-cell 78 of 82 on the same runs. The five missed points are hit by tests added since (`test-identify_pivot`, `test-small_pivot`, `test-small_low_drive`, `test-small_out_of_window`, `test-small_gap`), which have not yet been part of a full run | `coverage` |
 | LUT generator laid out at 307.2 MHz, ASAP7 slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | not finished: stopped in detailed routing on a loaded machine; after global routing +1,571.1 ps setup at WC, +18.0 ps hold at BC, reset paths timed | `pnr SYNTH_DESIGN=lut_gen` |
 | LUT generator netlist from x in Icarus | control outputs known after reset, every LUT entry bit-exact with the NumPy model | passes on the synthesized netlist of its layout | `netlist-lut_gen` |
 
