@@ -57,17 +57,29 @@
 
 `OZK_TB_TEST("small_diverge_slow", test_diverge_slow(2.2))
 
+`include "ozk_tb_test_small_gap.svh"
+`OZK_TB_TEST("small_gap", test_small_gap())
+
 `include "ozk_tb_test_small_identify.svh"
 `OZK_TB_TEST("small_identify", test_small_identify())
 
 `include "ozk_tb_test_small_load.svh"
 `OZK_TB_TEST("small_load", test_small_load())
 
+`include "ozk_tb_test_small_low_drive.svh"
+`OZK_TB_TEST("small_low_drive", test_small_low_drive())
+
+`include "ozk_tb_test_small_out_of_window.svh"
+`OZK_TB_TEST("small_out_of_window", test_small_out_of_window())
+
 `include "ozk_tb_test_small_phases.svh"
 `OZK_TB_TEST("small_phases", test_small_phases())
 
 `OZK_TB_TEST("small_realign", test_realign())
 `OZK_TB_TEST("small_ref_chain", test_ref_chain())
+
+`include "ozk_tb_test_small_pivot.svh"
+`OZK_TB_TEST("small_pivot", test_small_pivot())
 
 `include "ozk_tb_test_small_rollback.svh"
 `OZK_TB_TEST("small_rollback", test_small_rollback())
@@ -145,6 +157,9 @@
 
 `OZK_TB_TEST("realign", test_realign())
 `OZK_TB_TEST("ref_chain", test_ref_chain())
+
+`include "ozk_tb_test_pivot.svh"
+`OZK_TB_TEST("pivot", test_pivot())
 
 `include "ozk_tb_test_reidentify_baseline.svh"
 `OZK_TB_TEST("reidentify_baseline", test_reidentify_baseline())
