@@ -41,16 +41,14 @@
     u_plant.gap_percent = 0;
     if (gap_cycle == 0) fail("PHASE_BASELINE never seen, no valid gaps");
     expect_job_error(result, ERR_CAP_REJECTS, PHASE_BASELINE, "valid gaps");
-    // The plant drives random overrange bits on invalid ORx pairs, and the
-    // interface does not say whether i_orx_over counts without i_orx_valid,
-    // so a gap repetition may be counted under overrange, the lower reason.
+    // the plant drives random overrange bits on invalid pairs, which the interface ignores
     reg_read(REG_CAP_REJECTS, rejects);
     info("gaps_rejects", $sformatf("%0d %0d %0d %0d", rejects[7:0], rejects[15:8], rejects[23:16],
                                    rejects[31:24]));
     $display("note: valid gaps counted as %0d overrange and %0d gap rejections", rejects[7:0],
              rejects[15:8]);
-    if (int'(rejects[7:0]) + int'(rejects[15:8]) != REJECT_LIMIT + 1 || rejects[31:16] != 0) begin
-      fail($sformatf("gaps: CAP_REJECTS 0x%08h, expected %0d overrange or gap rejections only",
+    if (rejects != {16'd0, 8'(REJECT_LIMIT + 1), 8'd0}) begin
+      fail($sformatf("gaps: CAP_REJECTS 0x%08h, expected %0d gap rejections only",
                      rejects, REJECT_LIMIT + 1));
     end
     expect_chain_kept("gaps", 1'b1);
