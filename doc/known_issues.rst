@@ -68,17 +68,23 @@ Checks that fail or do not run
        to be feasible in the reference flow without reduced sizes.
    * - ``make coverage``
      - On the last full ``make test`` before landing, the Macro build reached
-       97.4 % of its lines, 97.1 % of its branches and 84 of 85 cover points,
-       and the Small-cell build 96.8 %, 97.0 % and 78 of 82. The points
-       missed in that run are given under Cover points not hit.
+       97.4 % of its lines, 97.1 % of its branches and 85 of 85 cover points,
+       and the Small-cell build 97.0 %, 97.3 % and 82 of 82. The lines and
+       branches not reached are listed in ``build/coverage`` and are not
+       waived one by one.
    * - CI time
-     - The last full ``.ci/run``, in a fresh clone on 8 cores with no other
-       runs on the machine, took 32.6 minutes, above the half-hour aim of
-       the specification. Its ``make test`` step took 1,631 s for 118 tests,
-       against 1,446 s for 116 tests in the run before, which shared its
-       machine with synthesis runs. The two tests added between them
-       simulate for about 30 s. Where the rest of the difference comes from
-       was not analysed.
+     - The last full ``.ci/run``, in a fresh clone of 9dc59e9 on 8 cores
+       with no other runs on the machine, passed in 52.9 minutes (3,177 s),
+       far above the half-hour aim of the specification. ``make test`` took
+       2,323 s for 123 tests, against 1,631 s for 118 tests in the run
+       before. The Macro harness was built 18 minutes into the step and the
+       top-level tests ran 21 minutes after it. Beside the step, ``make
+       mutants-eqy`` held two cores for 663 s. The five tests added between
+       the runs simulate for about 30 s. Where the rest of the growth comes
+       from was not analysed. ``make mutants`` took 837 s against 315 s,
+       because the three rows put back (M34 to M36) run against the
+       observation tests, whose unmutated run starts late and takes 216 s,
+       and M36 alone ran 210 s.
    * - Observation testbench without coverage
      - The observation unit testbench (``observation_unit``,
        ``observation_budget``, ``observation_align``) is built without
@@ -86,15 +92,6 @@ Checks that fail or do not run
        generated file of its instrumented build, which would put CI past its
        time limit. Its runs add nothing to ``make coverage``, and the
        observation RTL is counted from the top-level runs only.
-   * - Cover points not hit
-     - The figures above come from a full ``make test`` in which the Macro
-       build missed ``ERR_PIVOT`` and the Small-cell build missed
-       ``ERR_PIVOT``, ``ERR_LOW_DRIVE``, ``ERR_OUT_OF_WINDOW`` and the gap
-       rejection. Each is now hit by a test of its own: ``identify_pivot``,
-       ``small_pivot``, ``small_low_drive``, ``small_out_of_window`` and
-       ``small_gap``. These tests were run on their own and not yet in a
-       full ``make test``, so the figures above have not been taken again.
-       ``dv/coverage/known_misses.txt`` lists no cover point.
    * - Sequencer testbench cycle limit
      - The watchdog of ``test-seq_unit`` was raised from 400,000 to 2,000,000
        clocks when the ABORT sweep over every phase of IDENTIFY and TRACK was
@@ -110,6 +107,15 @@ Weaknesses
 
    * - Item
      - Detail
+   * - Narrow checks of the error-path tests
+     - ``small_out_of_window`` checks that a delay on the window's edge lags
+       is found within 0.5 sample, not the 0.005-sample figure.
+       ``small_pivot`` sets ``TRACK_AMP_THRESHOLD`` to 0xFFFF, far above the
+       traffic, so the edge of the threshold is not tried. ``small_gap``
+       drops ORx valid past the reject limit only, not a single gap that the
+       capture tolerates. ``identify_pivot`` needs ``SOLVER_LOADING`` at 0,
+       which normal use would not set, and it checks the kept live set and
+       the uncommitted shadow bank only.
    * - Mutant M17 without a proof
      - M17 changes the default shift of ``pair_shift`` in the peak limiter
        and survives the actuator tests. It is waived on the written argument
@@ -339,7 +345,16 @@ Weaknesses
        processor time against 1,721 s for the whole build, see Verification,
        CI time). Built with ``--output-groups 8`` the harness took 1,782 s
        of processor time, 3.5 % more. Its wall time could not be judged on
-       the loaded machine, so the option was not adopted.
+       the loaded machine, so the option was not adopted. The harness
+       command carries ``-j`` twice, ``JOBS`` from the simulation flags and
+       then ``FIRST_JOBS``, and the two compile units match the first. An
+       unfinished look at this found that Verilator may take the first
+       ``-j`` and, under a parallel make, join the make's job server, so
+       ``FIRST_JOBS`` may never reach the harness compile. Cold builds of the
+       Macro harness alone measured 16.8 minutes and 1,697 s of user time
+       with the present flags, and 20.8 minutes and 2,151 s with
+       ``--output-groups 8 --build-jobs 2``, at load averages of 2 to 4. No
+       change was adopted.
    * - Traffic kept after a failed or aborted job
      - ``identify_abort``, ``identify_rollback``, ``identify_abort_phases``,
        ``identify_blanking``, ``identify_job_errors``,

@@ -1453,7 +1453,8 @@ background during ``make test``, so their times overlap it.
      - 37 s
    * - ``make mutants``
      - all 30 rows of the ten units: 26 killed, M05 and M17 waived as
-       equivalent, M18 proved equivalent by ``make mutants-eqy``, and M27
+       equivalent, M18 counted as proved equivalent by an earlier proof on
+       the bank manager of that time, and M27
        survived, because the register test had lost its check of a
        ``DISCARD`` written without byte 0 when it was rewritten to read its
        table from the register description. The check was put back after

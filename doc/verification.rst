@@ -1451,9 +1451,9 @@ tone with SOLVER_* at reset values          condition       ERR_CONDITION in PHA
 zero traffic with SOLVER_LOADING at 0       pivot failure   ERR_PIVOT in PHASE_SOLVE after 26,882
 (``identify_pivot``)                                        clocks, live set kept
 valid gaps from the baseline, norm limit     capture         ERR_CAP_REJECTS in PHASE_BASELINE (4
-1e-10, saturating LUT values                rejects, norm   counted as overrange, 0 as gap),
+1e-10, saturating LUT values                rejects, norm   gap rejections, 0 overrange),
 (``identify_job_errors``)                   failure, count  ERR_NORM in PHASE_SOLVE, live set kept,
-                                                            191 LUT values saturated, set verified
+                                                            190 LUT values saturated, set verified
                                                             and committed, no log entry
 DPD enable and disable from 8 clocks        flips at        34 of 34 at a strobe, no mixed pair,
 before to 8 after a strobe                  strobes         one arm latency fits every flip
@@ -2235,23 +2235,30 @@ Target                               Guard (s)   Processor (s)   Wall (s)
 ``test-lut_gen_unit`` (2 runs)       300, 300    0.0, 0.0        0.2, 0.1
 ===================================  ==========  ==============  ==============
 
-The last full ``.ci/run``, in a fresh clone of b6dc21d on 8 cores with no
-other runs on the machine, took 32.6 minutes (1,955 s), above the half-hour
-aim (see the known issues).
+The last full ``.ci/run``, in a fresh clone of 9dc59e9 on 8 cores with no
+other runs on the machine, passed in 52.9 minutes (3,177 s), far above the
+half-hour aim (see the known issues).
 
 ==========================  ==================================================
 CI step                     Run time
 ==========================  ==================================================
-``make lint``               11 s, with the Verible format check of every RTL
+``make lint``               21 s, with the Verible format check of every RTL
                             file
-``make test``               1,631 s for 118 tests on 4 jobs, with coverage and
-                            cold harness builds
-``make elab``               29 s
-``make coverage``           5 s on the data of that run
-``make formal``             72 s for its 8 proofs, in the background beside
+``make test``               2,323 s for 123 tests on 4 jobs, with coverage and
+                            cold harness builds, 123 passed and 0 failed, with
+                            ``observation_budget`` a listed known failure
+``make elab``               64 s
+``make coverage``           9 s on the data of that run. Macro 97.4 % of lines
+                            and 97.1 % of branches, 85 of 85 cover points.
+                            Small-cell 97.0 % and 97.3 %, 82 of 82.
+``make formal``             143 s for its 8 proofs, in the background beside
                             ``make test``. Each proof is limited to 600 s.
-``make mutants``            315 s for the 30 rows. Mutant runs are built
-                            without coverage.
+``make mutants-eqy``        663 s for the proofs of M05 and M18 and their
+                            controls, with two jobs in the background beside
+                            ``make test``
+``make mutants``            837 s for the 33 rows: 30 killed, M05 and M18
+                            proved equivalent by the recorded proofs, M17
+                            waived. Mutant runs are built without coverage.
 ==========================  ==================================================
 
 CI time

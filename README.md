@@ -104,9 +104,10 @@ identification tests.
 | every other unit at 307.2 MHz, ASAP7 slow corner | no negative slack | +877.1 ps worst (register block), every unit with its reset paths timed, on a commit since which its RTL has not changed (Sign-off, Unit timing); observation unit +1,069.6 ps | `synth SYNTH_DESIGN=<unit>` |
 | Small-cell build at 307.2 MHz, ASAP7 slow corner | no negative slack | +889.9 ps after synthesis with the reset paths timed (observation unit), top level +1,207.9 ps against the unit models, hold +35.9 ps, 1,338,639 cells, 46 RAM macros, on the RTL before the last ILC change (ILC unit timed again since, +1,462.5 ps) | `synth-small` (its steps run one at a time) |
 | full Macro build at 307.2 MHz, ASAP7 slow corner | no negative slack | +818.8 ps after synthesis, timed hierarchically against unit models with the reset paths timed, hold +32.7 ps, 5,664,806 cells, 51 RAM macros, on the RTL before the last ILC change (ILC unit timed again since, +1,462.5 ps) | `synth-macro` (its steps run one at a time) |
-| line and branch coverage of the RTL, per build | 90 % of lines and of branches | Macro 97.4 % and 97.1 %, Small-cell 96.8 % and 97.0 %, on the full suite (the observation unit testbench is built without coverage, see Known issues) | `coverage` |
-| cover points of the test plan | every point hit | Macro 84 of 85 and Small-cell 78 of 82 on the same runs. The five missed points are hit by tests added since (`test-identify_pivot`, `test-small_pivot`, `test-small_low_drive`, `test-small_out_of_window`, `test-small_gap`), which have not yet been part of a full run | `coverage` |
+| line and branch coverage of the RTL, per build | 90 % of lines and of branches | Macro 97.4 % and 97.1 %, Small-cell 97.0 % and 97.3 %, on the full suite (the observation unit testbench is built without coverage, see Known issues) | `coverage` |
+| cover points of the test plan | every point hit | Macro 85 of 85 and Small-cell 82 of 82 on the same runs | `coverage` |
 | LUT generator laid out at 307.2 MHz, ASAP7 slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | not finished: stopped in detailed routing on a loaded machine; after global routing +1,571.1 ps setup at WC, +18.0 ps hold at BC, reset paths timed | `pnr SYNTH_DESIGN=lut_gen` |
+| mutants, 30 drawn one-line faults and 3 put back | each killed by a test or proved equivalent by eqy, at most two waived | 30 killed, M05 and M18 proved equivalent by eqy (each beside a control fault that eqy rejects), M17 waived on its written argument | `mutants`, `mutants-eqy` |
 | LUT generator netlist from x in Icarus | control outputs known after reset, every LUT entry bit-exact with the NumPy model | passes on the synthesized netlist of its layout | `netlist-lut_gen` |
 
 Synthesis runs outside CI (`make synth`, `make synth-units`, `make
