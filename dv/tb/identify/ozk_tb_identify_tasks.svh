@@ -205,6 +205,18 @@
     info("norm_limit", "1024");
   endtask
 
+  // rejection counts of the last capture, one byte per reason
+  task automatic expect_rejects(input int overrange, input int gap, input int blanking, input int slip,
+                                input string where);
+    logic [31:0] word;
+    reg_read(REG_CAP_REJECTS, word);
+    info({where, "_rejects"}, $sformatf("%0d %0d %0d %0d", word[7:0], word[15:8], word[23:16], word[31:24]));
+    if (word != {8'(slip), 8'(blanking), 8'(gap), 8'(overrange)}) begin
+      fail($sformatf("%s: CAP_REJECTS overrange %0d, gap %0d, blanking %0d, slip %0d, expected %0d %0d %0d %0d",
+                     where, word[7:0], word[15:8], word[23:16], word[31:24], overrange, gap, blanking, slip));
+    end
+  endtask
+
   // jobs
 
   int phase_now;

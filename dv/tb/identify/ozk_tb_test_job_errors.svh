@@ -12,7 +12,6 @@
     logic [31:0] status;
     logic [31:0] count;
     logic [31:0] saturated;
-    logic [31:0] rejects;
     logic [31:0] cand_err;
     logic [31:0] cand_ref;
     longint unsigned gap_cycle;
@@ -42,15 +41,7 @@
     if (gap_cycle == 0) fail("PHASE_BASELINE never seen, no valid gaps");
     expect_job_error(result, ERR_CAP_REJECTS, PHASE_BASELINE, "valid gaps");
     // the plant drives random overrange bits on invalid pairs, which the interface ignores
-    reg_read(REG_CAP_REJECTS, rejects);
-    info("gaps_rejects", $sformatf("%0d %0d %0d %0d", rejects[7:0], rejects[15:8], rejects[23:16],
-                                   rejects[31:24]));
-    $display("note: valid gaps counted as %0d overrange and %0d gap rejections", rejects[7:0],
-             rejects[15:8]);
-    if (rejects != {16'd0, 8'(REJECT_LIMIT + 1), 8'd0}) begin
-      fail($sformatf("gaps: CAP_REJECTS 0x%08h, expected %0d gap rejections only",
-                     rejects, REJECT_LIMIT + 1));
-    end
+    expect_rejects(0, REJECT_LIMIT + 1, 0, 0, "gaps");
     expect_chain_kept("gaps", 1'b1);
 
     // coefficient norm over its limit
@@ -102,6 +93,6 @@
     reg_read(chain_reg(chain, CH_LUT_SAT_COUNT), count);
     if (count != 0) fail($sformatf("CH_LUT_SAT_COUNT reads %0d after a write", count));
 
-    finish($sformatf("gaps: ERR_CAP_REJECTS with %0d overrange and %0d gap rejections; norm: ERR_NORM; saturation: %0d LUT values counted",
-                     rejects[7:0], rejects[15:8], saturated), 1'b0);
+    finish($sformatf("gaps: ERR_CAP_REJECTS with 0 overrange and %0d gap rejections; norm: ERR_NORM; saturation: %0d LUT values counted",
+                     REJECT_LIMIT + 1, saturated), 1'b0);
   endtask

@@ -1,7 +1,6 @@
   // ORx valid dropped from the first ILC capture until the job ends
   task automatic test_small_gap();
     err_e result;
-    logic [31:0] word;
     longint unsigned gap_cycle;
     small_commit_bank0(2, 1);
     small_keep_live();
@@ -28,13 +27,8 @@
     expect_small_error(result, ERR_CAP_REJECTS, PHASE_CAPTURE, "gap");
     if (last_irq_status[IRQ_JOB_DONE]) fail("gap: JOB_DONE raised as well");
     if (phase_seen[PHASE_UPDATE]) fail("gap: an update pass ran");
-    reg_read(REG_CAP_REJECTS, word);
-    info("gap_rejects", $sformatf("%h", word));
-    if (word != {8'd0, 8'd0, 8'(SMALL_REJECT_LIMIT + 1), 8'd0}) begin
-      fail($sformatf("gap: CAP_REJECTS overrange %0d, gap %0d, blanking %0d, slip %0d, expected %0d gap rejections only",
-                     word[7:0], word[15:8], word[23:16], word[31:24], SMALL_REJECT_LIMIT + 1));
-    end
+    expect_rejects(0, SMALL_REJECT_LIMIT + 1, 0, 0, "gap");
     small_expect_live_kept("gap", 1'b0);
-    finish($sformatf("ORx valid dropped %0d clocks into the job, ERR_CAP_REJECTS in PHASE_CAPTURE with CAP_REJECTS 0x%08h, live set kept",
-                     gap_cycle - job_start_cycle, word), 1'b0);
+    finish($sformatf("ORx valid dropped %0d clocks into the job, ERR_CAP_REJECTS in PHASE_CAPTURE with %0d gap rejections, live set kept",
+                     gap_cycle - job_start_cycle, SMALL_REJECT_LIMIT + 1), 1'b0);
   endtask
