@@ -109,7 +109,8 @@ Weaknesses
      - Detail
    * - Narrow checks of the error-path tests
      - ``small_out_of_window`` checks that a delay on the window's edge lags
-       is found within 0.5 sample, not the 0.005-sample figure.
+       is found within 0.5 sample, not within the 0.005 samples that the
+       other alignment tests check.
        ``small_pivot`` sets ``TRACK_AMP_THRESHOLD`` to 0xFFFF, far above the
        traffic, so the edge of the threshold is not tried. ``small_gap``
        drops ORx valid past the reject limit only, not a single gap that the
@@ -245,6 +246,11 @@ Weaknesses
        shift, but not its sign convention or rounding. ``monitor_delay``
        assumes a signed mantissa, one shift for both parts and an arithmetic
        shift right, and agrees with the register to 0.01 dB.
+   * - Delay estimate on signals that do not repeat in N
+     - Every alignment test plays a signal that repeats in N. The
+       delay-estimate figure for other signals rests on a floating-point
+       model of the refinement and on IDENTIFY runs on the Macro build that
+       are not part of any make target.
    * - Slip check on a tone
      - On a narrowband signal the three lags of the slip check correlate
        almost equally, and ``identify_narrowband`` switches the check off

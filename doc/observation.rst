@@ -452,18 +452,24 @@ not only the 1,024 samples of the search, which would spread the estimate
 about 2.8 times wider at N = 8,192.
 
 =============================  =================  ===========================  ================
-Top-level test                 Capture            Delay error                  Limit
+Top-level test                 Capture            Delay error                  Test limit
 =============================  =================  ===========================  ================
 ``identify_align_sweep``       N = 2,048          +0.0020 worst of 20          0.005
                                                   fractions, 0.0008 rms
-``identify_align_carrier``     N = 2,048          +0.0019 worst of 144,        0.005
+``identify_align_carrier``     N = 2,048          +0.00175 worst of 144,       0.005
                                                   0.0007 rms
-``identify_clocks``            N = 8,192, L = 16  -0.0008                      0.005
+``identify_clocks``            N = 8,192, L = 16  +0.0001                      0.005
 =============================  =================  ===========================  ================
 
-Both sweeps run at L = 1 with the ORx at 40 dB SNR. Without ORx noise a
-model of the refinement stays within 0.0015 samples on the tone carrier of
-``identify_align_carrier``, and within 0.0003 samples with unrounded taps.
+Both sweeps run at L = 1 with the ORx at 40 dB SNR, on signals that repeat
+in N. Without ORx noise a model of the refinement stays within 0.0015
+samples on the tone carrier of ``identify_align_carrier``, and within
+0.0003 samples with unrounded taps. A capture of a signal that does not
+repeat in N holds a jump where the playback wraps, and the probes misplace
+it because its content lies far outside the band of the taps, so the error
+then depends on the signal, and on carriers of 100 MHz or wider at
+N = 2,048, L = 1 and 40 dB SNR it is 0.0015 samples rms with every estimate
+within 0.008 samples.
 
 Gain and loop gain extremes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -993,7 +999,7 @@ gain                N = 4,096, L = 4, delay 23.37, threshold 0.05           c wi
                                                                             Jmin 0.07 %, Jmax 0.74 %
                                                                             (limit 1 %)
 gain, no extremes   the same with the threshold above every ``|yd|``        c as above, no extremes pulse
-noise sweep         delay 31 + 0.05 k for k = 0 to 19, N = 8,192, L = 1,    worst error 0.0045 (limit 0.005),
-                    ORx noise of 150 LSB rms                                model within 0.0001, 0.0103
+noise sweep         delay 31 + 0.05 k for k = 0 to 19, N = 8,192, L = 1,    worst error 0.0043 (limit 0.005),
+                    ORx noise of 150 LSB rms                                model within 0.0002, 0.0100
                                                                             when refined over 1,024 samples
 ==================  ======================================================  ================================

@@ -1318,7 +1318,7 @@ track_timeout           IDENTIFY to a commit (L = 1, K = 2), then TRACK with ``M
 ======================  ========================================================================
 
 The same sweep also runs outside make test, scored the same way but with no
-limit, because the 0.005 sample figure covers neither case.
+limit, because the delay-estimate figure covers neither case.
 ``make measure-identify_align_narrow`` runs it on ``align_tones_40`` (48 tones
 from -20.5 to +20.5 MHz, 0.020 of the sample rate RMS) with 12 fractions and
 two seeds. ``make measure-small_align_carrier`` runs ``identify_align_carrier``
@@ -1360,7 +1360,10 @@ Results
 The table gives the results of ``make test`` on the Macro build with the
 register formats of the register map (step and init gain Q3.13).
 The closed-loop NMSE is measured at the PA output in traffic after the
-commit, against the desired signal at the plant's true delay.
+commit, against the desired signal at the plant's true delay. The delay
+rows hold each test to 0.005 samples, tighter than the delay-estimate
+figure of the observation description (Fractional refinement), because
+every test plays a signal that repeats in N.
 
 ==========================================  ==============  =========================================
 Figure                                      Target          Measured
@@ -1372,7 +1375,7 @@ estimated delay against the plant in the    0.005 samples   +0.0001, c 0.006 % (
 same run
 estimated delay, fraction 0 to 0.95,         0.005 samples   0.0020 at 0.90, 0 of 20 over
 N = 2,048 (``identify_align_sweep``)
-estimated delay on a flat 100 MHz tone       0.005 samples   +0.0018, 0 of 144 over, 0.0007 rms
+estimated delay on a flat 100 MHz tone       0.005 samples   +0.00175, 0 of 144 over, 0.0007 rms
 carrier, 144 estimates
 (``identify_align_carrier``)
 delay 90 and 105 in a window of 90 to 105,   found,          both found,
@@ -1493,8 +1496,8 @@ the same at 40 dB ORx SNR                   within 3 dB in  commanded: -56.8, dr
 
 The 20 dB SNR case with L = 64 is ``identify_align_loop20``. With the
 three refinement probes in one pass on Q1.15 taps, ``identify_clocks``
-estimates the delay within 0.0008 samples, ``identify_align_sweep``
-within 0.0020 samples and ``identify_align_carrier`` within 0.0019
+estimates the delay within 0.0001 samples, ``identify_align_sweep``
+within 0.0020 samples and ``identify_align_carrier`` within 0.00175
 samples. At zero fraction the closed
 loop of the tests that estimate the alignment sits near -33 dB, because the
 PA output lags yd by the group delay of the PA (0.08 to 0.09 samples). At the

@@ -40,7 +40,7 @@ $(eval $(call align_scored_rule,peak_full,1000000))
 $(eval $(call align_scored_rule,peak_backoff,1000000))
 $(eval $(call align_scored_rule,align_carrier,3000000))
 
-# Measurements outside make test, which the 0.005 sample figure does not
+# Measurements outside make test, which the delay-estimate figure does not
 # cover: the sweep on a 40 MHz tone carrier and on the Small-cell build.
 .PHONY: measure-identify_align_narrow measure-small_align_carrier
 measure-identify_align_narrow: $(TOP_TB_MACRO) $(ALIGN_INPUTS)

@@ -97,7 +97,7 @@ identification tests.
 | closed-loop NMSE at 20 dB ORx SNR, L = 64, alignment estimated, both builds | at most 3 dB worse than the same job at 40 dB without averaging (L = 1) | Macro -54.3 dB, 2.3 dB worse than a 40 dB run with L = 8 (a stricter comparison). Small-cell build not measured | `test-identify_align_loop20` |
 | identification of one chain, N = 8,192, K = 8, L = 16, alignment estimated | at most 800,000 clocks | 736,118 clocks | `test-identify_clocks` |
 | averaging gain on noise only, L = 1 to 64 | 10 log10(L) within 0.5 dB | worst deviation 0.057 dB, 18.11 dB at L = 64 | `test-identify_noise_gain` |
-| fractional delay estimate over [0, 1), Macro build, carrier of 100 MHz or wider, N = 2,048, L = 1, 40 dB ORx SNR | within 0.005 samples | +0.0018 samples worst of 144 estimates on a flat 100 MHz tone carrier (`test-identify_align_carrier`), 0.0020 samples worst of 20 fractions on a 100 MHz NR carrier (`test-identify_align_sweep`), 0.0009 samples at the unit level (`test-observation_align`). Narrower signals get a larger error: +0.026 samples worst of 48 (0.011 rms) on a 40 MHz tone carrier, 0.020 of the sample rate RMS (`measure-identify_align_narrow`). The Small-cell build with its 10-bit ORx is not held to this figure, and on the same sweep it measured +0.0016 samples worst of 144 (`measure-small_align_carrier`) | `test-identify_align_carrier`, `test-identify_align_sweep`, `test-observation_align`, `measure-identify_align_narrow`, `measure-small_align_carrier` |
+| fractional delay estimate over [0, 1), Macro build, carrier of 100 MHz or wider, N = 2,048, L = 1, 40 dB ORx SNR | 0.0015 samples rms and every estimate within 0.008 samples, on signals that repeat in N and on those that do not (a figure of the design, as the requirements set none) | Every run named here plays a signal that repeats in N. The error was +0.00175 samples worst and 0.0007 rms of 144 estimates on a flat 100 MHz tone carrier (`test-identify_align_carrier`), 0.0020 samples worst and 0.0008 rms of 20 fractions on a 100 MHz NR carrier (`test-identify_align_sweep`), and 0.0009 samples worst at the unit level (`test-observation_align`). No make target measures a signal that does not repeat in N (see Known issues). Narrower signals get a larger error: -0.024 samples worst of 48 (0.011 rms) on a 40 MHz tone carrier, 0.020 of the sample rate RMS (`measure-identify_align_narrow`). The Small-cell build with its 10-bit ORx is not held to this figure, and on the same sweep it measured +0.0020 samples worst of 144 (`measure-small_align_carrier`) | `test-identify_align_carrier`, `test-identify_align_sweep`, `test-observation_align`, `measure-identify_align_narrow`, `measure-small_align_carrier` |
 | tracking through PA drift, mu = 1 | restored | within 3 dB of the figure before the drift in 3 rounds, at 60 dB and at 40 dB ORx SNR | `test-track_drift`, `test-track_drift_gain2`, `test-track_drift_snr40` |
 | solver and LUT generator | at most 35,000 clocks | 16,043 clocks worst | `test-solver_unit` |
 | one actuator at 307.2 MHz, ASAP7 slow corner | no negative slack | +1,628.9 ps, 892,819 cells after synthesis, reset paths timed (+2,084.3 ps worst) | `synth` |
