@@ -73,18 +73,16 @@ Checks that fail or do not run
        branches not reached are listed in ``build/coverage`` and are not
        waived one by one.
    * - CI time
-     - The last full ``.ci/run``, in a fresh clone of 9dc59e9 on 8 cores
-       with no other runs on the machine, passed in 52.9 minutes (3,177 s),
+     - The last full ``.ci/run``, in a fresh clone of c59fd54 on 8 cores
+       with no other runs on the machine, passed in 49.5 minutes (2,967 s),
        far above the half-hour aim of the specification. ``make test`` took
-       2,323 s for 123 tests, against 1,631 s for 118 tests in the run
-       before. The Macro harness was built 18 minutes into the step and the
-       top-level tests ran 21 minutes after it. Beside the step, ``make
-       mutants-eqy`` held two cores for 663 s. The five tests added between
-       the runs simulate for about 30 s. Where the rest of the growth comes
-       from was not analysed. ``make mutants`` took 837 s against 315 s,
-       because the three rows put back (M34 to M36) run against the
-       observation tests, whose unmutated run starts late and takes 216 s,
-       and M36 alone ran 210 s.
+       2,419 s for 123 tests, and ``make mutants-eqy`` held two cores
+       beside it for 849 s. ``make mutants`` took 533 s. In the run of
+       9dc59e9, with the same tests, ``make test`` took 2,323 s against
+       1,631 s for 118 tests in the run before it, the Macro harness was
+       built 18 minutes into the step and the top-level tests ran 21 minutes
+       after it. The five tests added between those runs simulate for about
+       30 s, and where the rest of the growth comes from was not analysed.
    * - Observation testbench without coverage
      - The observation unit testbench (``observation_unit``,
        ``observation_budget``, ``observation_align``) is built without

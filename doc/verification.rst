@@ -2238,28 +2238,28 @@ Target                               Guard (s)   Processor (s)   Wall (s)
 ``test-lut_gen_unit`` (2 runs)       300, 300    0.0, 0.0        0.2, 0.1
 ===================================  ==========  ==============  ==============
 
-The last full ``.ci/run``, in a fresh clone of 9dc59e9 on 8 cores with no
-other runs on the machine, passed in 52.9 minutes (3,177 s), far above the
+The last full ``.ci/run``, in a fresh clone of c59fd54 on 8 cores with no
+other runs on the machine, passed in 49.5 minutes (2,967 s), far above the
 half-hour aim (see the known issues).
 
 ==========================  ==================================================
 CI step                     Run time
 ==========================  ==================================================
-``make lint``               21 s, with the Verible format check of every RTL
+``make lint``               27 s, with the Verible format check of every RTL
                             file
-``make test``               2,323 s for 123 tests on 4 jobs, with coverage and
+``make test``               2,419 s for 123 tests on 4 jobs, with coverage and
                             cold harness builds, 123 passed and 0 failed, with
                             ``observation_budget`` a listed known failure
-``make elab``               64 s
+``make elab``               65 s
 ``make coverage``           9 s on the data of that run. Macro 97.4 % of lines
                             and 97.1 % of branches, 85 of 85 cover points.
                             Small-cell 97.0 % and 97.3 %, 82 of 82.
-``make formal``             143 s for its 8 proofs, in the background beside
+``make formal``             181 s for its 8 proofs, in the background beside
                             ``make test``. Each proof is limited to 600 s.
-``make mutants-eqy``        663 s for the proofs of M05 and M18 and their
+``make mutants-eqy``        849 s for the proofs of M05 and M18 and their
                             controls, with two jobs in the background beside
                             ``make test``
-``make mutants``            837 s for the 33 rows: 30 killed, M05 and M18
+``make mutants``            533 s for the 33 rows: 30 killed, M05 and M18
                             proved equivalent by the recorded proofs, M17
                             waived. Mutant runs are built without coverage.
 ==========================  ==================================================
