@@ -75,10 +75,9 @@ Checks that fail or do not run
    * - CI time
      - The last full ``.ci/run``, in a fresh clone of c59fd54 on 8 cores
        with no other runs on the machine, passed in 49.5 minutes (2,967 s),
-       far above the half-hour aim of the specification. ``make test`` took
-       2,419 s for 123 tests, and ``make mutants-eqy`` held two cores
-       beside it for 849 s. ``make mutants`` took 533 s. In the run of
-       9dc59e9, with the same tests, ``make test`` took 2,323 s against
+       far above the half-hour aim of the specification. Its steps are
+       timed in the verification document (Verification, Run time). In the
+       run of 9dc59e9, with the same tests, ``make test`` took 2,323 s against
        1,631 s for 118 tests in the run before it, the Macro harness was
        built 18 minutes into the step and the top-level tests ran 21 minutes
        after it. The five tests added between those runs simulate for about

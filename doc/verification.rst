@@ -1494,13 +1494,10 @@ the same at 40 dB ORx SNR                   within 3 dB in  commanded: -56.8, dr
                                                             -30.8, rounds -40.2, -49.3, -56.6 dB
 ==========================================  ==============  =========================================
 
-The 20 dB SNR case with L = 64 is ``identify_align_loop20``. With the
-three refinement probes in one pass on Q1.15 taps, ``identify_clocks``
-estimates the delay within 0.0001 samples, ``identify_align_sweep``
-within 0.0020 samples and ``identify_align_carrier`` within 0.00175
-samples. At zero fraction the closed
-loop of the tests that estimate the alignment sits near -33 dB, because the
-PA output lags yd by the group delay of the PA (0.08 to 0.09 samples). At the
+The 20 dB SNR case with L = 64 is ``identify_align_loop20``. At zero
+fraction the closed loop of the tests that estimate the alignment sits near
+-33 dB, because the PA output lags yd by the group delay of the PA (0.08 to
+0.09 samples). At the
 plant's true delay the same runs reach -53 dB. The model aligns the
 captures with the Farrow taps of the observation unit. With its own
 least-squares filter instead, it put the candidate NMSE 0.10 dB away from
